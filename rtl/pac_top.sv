@@ -292,6 +292,7 @@ module pac_top
     .sched_regs_fence_done     (sched_regs_fence_done),
     .sched_regs_flip_done      (sched_regs_flip_done),
     .kb_regs_empty             (kb_regs_empty),
+    .key_xoff                  (key_xoff),
     .sched_grant_kind_sc0      (sched_grant_kind_sc0),
     .sched_grant_tenant_sc0    (sched_grant_tenant_sc0),
     .sched_upd_slot_grant_sc0  (sched_upd_slot_grant_sc0),
