@@ -36,9 +36,7 @@ package pac_pkg;
   localparam int RowDataWidth = Banks * BankWidth;
   localparam int RuleWidth = BankWidth * BanksPerSlot;
   localparam int SlotWidth = 3;             // slot field, V6 uses values 0 to 3
-  localparam int MaxBucketRows = 4096;
   localparam int RowWidth = 12;
-  localparam int MaxIndexDepth = 65536;
   localparam int IndexAddrWidth = 16;
   localparam int MaxChain = 4;
   localparam int ChainWidth = 3;            // chain length 1 to 4
@@ -76,7 +74,6 @@ package pac_pkg;
   localparam int UpdateHeaderWidth = 64;
   localparam int UpdateMaxBeats = 7;
   localparam int UpdateBeatWidth = 3;
-  localparam int UpdateBufferWidth = UpdateMaxBeats * UpdateDataWidth;
 
   // AXI4-LITE
   localparam int AxilAddrWidth = 12;
