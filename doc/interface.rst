@@ -461,7 +461,7 @@ Pass scheduling
 
 The pipeline takes one slot per cycle: a tenant pass, an update slot or nothing. Tenants are served by interleaved weighted deficit round robin. Each tenant has a credit, and the scheduler grants one pass per tenant per turn among the tenants that have a pass ready and credit left. When no such tenant has credit, every tenant's credit is set to its ``WEIGHT`` (1 to 255) in the same cycle, with no lost slot. Every pass, first or next, costs one credit, so a tenant with long chains pays from its own share. Within a tenant a pass of a key already in the pipeline goes before a new key. A tenant whose flip is pending gets no first passes.
 
-Service bound: a tenant that has a pass ready in every cycle of a window is granted within ``S + 15 + U`` cycles, where S is the sum of the other tenants' weights and U the number of update slots granted in the window. This holds for weights that do not change in the window.
+Service bound: a tenant that has a pass ready in every cycle of a window is granted within ``S + 15 + U`` cycles, where S is the sum of the other tenants' weights and U the number of update slots granted in the window. The bound holds when no ``WEIGHT`` was written since the last refill before the window, because credit loaded from an older, larger weight lasts until the next refill.
 
 Registers
 ---------
@@ -655,8 +655,8 @@ Where requests meet
      - The write to the inactive set is refused with SLVERR.
    * - An epoch set write and an ``EPOCH_FLIP`` taken in the same cycle
      - The write is checked against the state before the flip.
-   * - A ``FENCE`` and first passes of the same tenant in one cycle
-     - The pass belongs before the fence.
+   * - A ``FENCE`` or ``EPOCH_FLIP`` taken in the cycle a first pass of the same tenant is granted
+     - The pass belongs before the fence or flip.
    * - Result port stalled
      - Results wait in the reorder buffers. A source whose 128 slots are taken stops admitting keys. The pipeline never stalls.
    * - ``ERR_STATUS`` clear and a new error in one cycle
