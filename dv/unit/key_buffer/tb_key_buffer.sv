@@ -1,0 +1,1012 @@
+// Unit testbench of the ingress and key buffer, with scheduler, pipeline, reorder and register models.
+module tb_key_buffer;
+  import pac_pkg::*;
+
+  // Model arithmetic is done in int, and the checkers sample the reset both ways.
+  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off SYNCASYNCNET */
+
+  localparam int ClockHalf = 5;
+  localparam int DriveDelay = 1;
+  localparam int SampleDelay = 6;
+  localparam int WatchdogCycles = 60000;
+  localparam int ErrorLimit = 20;
+  localparam int PipeLatency = Ks0ToIx0 + Ix0ToBk0 + Bk0ToRb0;  // KS0 to RB0
+  localparam int KeyChunks = (KeyWidth + 31) / 32;
+  localparam int TdataChunks = (KeyTdataWidth + 31) / 32;
+  localparam int ContextChunks = ($bits(pac_context_t) + 31) / 32;
+  localparam int ResultChunks = ($bits(pac_result_t) + 31) / 32;
+
+  // DUT SIGNALS
+  logic                                                 clk;
+  logic                                                 rst_n;
+  logic            [    Sources-1:0]                    key_tvalid;
+  logic            [    Sources-1:0]                    key_tready;
+  logic            [    Sources-1:0][KeyTdataWidth-1:0] key_tdata;
+  logic            [    Tenants-1:0]                    key_xoff;
+  pac_tenant_cfg_t [    Tenants-1:0]                    regs_tenant_cfg;
+  logic                                                 ig_kb_push_ig1;
+  pac_stored_key_t                                      ig_kb_key_ig1;
+  logic            [    Tenants-1:0]                    kb_ig_budget_ok;
+  logic                                                 ig_rob_alloc_ig1;
+  logic            [SourceWidth-1:0]                    ig_rob_source_ig1;
+  logic            [    Sources-1:0]                    rob_ig_full;
+  logic            [    Sources-1:0][ RobSlotWidth-1:0] rob_ig_tail;
+  logic            [    Tenants-1:0]                    ig_regs_stall;
+  logic            [    Tenants-1:0]                    kb_regs_empty;
+  logic            [    Tenants-1:0]                    kb_sched_ready_nonempty;
+  logic            [    Tenants-1:0]                    kb_sched_wait_nonempty;
+  pac_pass_kind_e                                       sched_grant_kind_sc0;
+  logic            [TenantWidth-1:0]                    sched_grant_tenant_sc0;
+  logic                                                 sched_grant_generation_sc0;
+  pac_pass_t                                            kb_ks_pass_ks0;
+  pac_complete_t                                        bm_complete_rb0;
+
+  pac_ingress u_ingress (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .key_tvalid       (key_tvalid),
+      .key_tready       (key_tready),
+      .key_tdata        (key_tdata),
+      .kb_ig_budget_ok  (kb_ig_budget_ok),
+      .rob_ig_full      (rob_ig_full),
+      .rob_ig_tail      (rob_ig_tail),
+      .ig_kb_push_ig1   (ig_kb_push_ig1),
+      .ig_kb_key_ig1    (ig_kb_key_ig1),
+      .ig_rob_alloc_ig1 (ig_rob_alloc_ig1),
+      .ig_rob_source_ig1(ig_rob_source_ig1),
+      .ig_regs_stall    (ig_regs_stall)
+  );
+
+  pac_key_buffer u_key_buffer (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .regs_tenant_cfg           (regs_tenant_cfg),
+      .ig_kb_push_ig1            (ig_kb_push_ig1),
+      .ig_kb_key_ig1             (ig_kb_key_ig1),
+      .kb_ig_budget_ok           (kb_ig_budget_ok),
+      .key_xoff                  (key_xoff),
+      .kb_sched_ready_nonempty   (kb_sched_ready_nonempty),
+      .kb_sched_wait_nonempty    (kb_sched_wait_nonempty),
+      .sched_grant_kind_sc0      (sched_grant_kind_sc0),
+      .sched_grant_tenant_sc0    (sched_grant_tenant_sc0),
+      .sched_grant_generation_sc0(sched_grant_generation_sc0),
+      .kb_ks_pass_ks0            (kb_ks_pass_ks0),
+      .bm_complete_rb0           (bm_complete_rb0),
+      .kb_regs_empty             (kb_regs_empty)
+  );
+
+  // CLOCK
+  initial begin
+    clk = 1'b0;
+    forever #ClockHalf clk = ~clk;
+  end
+
+  // MODEL TYPES
+  typedef struct {
+    pac_stored_key_t stored;
+    int              entry;
+    logic            generation;
+    int              passes_total;
+    int              passes_done;
+    pac_context_t    chain;
+  } key_record_t;
+
+  typedef struct {
+    pac_pass_kind_e         kind;
+    logic [TenantWidth-1:0] tenant;
+    key_record_t            record;
+  } expected_pass_t;
+
+  typedef struct {
+    key_record_t record;
+    int          ready_cycle;
+  } flight_t;
+
+  // SETTINGS OF THE CURRENT PHASE
+  int source_rate[Sources];
+  logic [Tenants-1:0] source_tenants[Sources];
+  int rob_capacity[Sources];
+  int sched_idle_percent;
+  int sched_update_percent;
+  int sched_next_percent;
+  logic [Tenants-1:0] sched_tenants;
+  bit pipe_in_order;
+  int pipe_min_latency;
+  int pipe_complete_percent;
+  int max_passes;
+  int config_write_percent;
+
+  // REFERENCE STATE
+  pac_key_t accepted[Sources][$];
+  pac_stored_key_t wait_ref[Tenants][$];
+  key_record_t ready_ref[Tenants][$];
+  expected_pass_t expected_ks0[$];
+  flight_t flight[$];
+  int occupancy[Tenants];
+  int occupancy_prev[Tenants];
+  int rob_outstanding[Sources];
+  logic [RobSlotWidth-1:0] rob_tail[Sources];
+  bit entry_owned[Entries];
+  bit handshake_last[Sources];
+  int last_winner;
+  int allocations;
+  int cycles_since_reset;
+  pac_tenant_cfg_t [Tenants-1:0] cfg_target;  // written by the phases, driven at the next cycle
+  pac_tenant_cfg_t [Tenants-1:0] cfg_delay1;
+  pac_tenant_cfg_t [Tenants-1:0] cfg_delay2;
+  logic [TagWidth-1:0] next_tag;
+
+  // Events driven in this cycle
+  bit complete_now;
+  key_record_t complete_record;
+  bit complete_recirculate;
+
+  // BOOKKEEPING
+  int cycle;
+  int error_count;
+  longint keys_accepted;
+  longint keys_done;
+  longint passes_seen;
+
+  // Coverage of the cases the lists must handle in one cycle
+  longint cover_wait_append_pop;
+  longint cover_wait_append_pop_single;
+  longint cover_ready_append_pop;
+  longint cover_ready_append_pop_single;
+  longint cover_push_release_same_tenant;
+  longint cover_free_pop_append;
+  longint cover_free_pop_append_single;
+  longint cover_all_operations_one_tenant;
+  longint cover_budget_stall;
+  longint cover_xoff;
+  longint cover_rob_full;
+  longint cover_reserve_admit_pool_full;
+  longint cover_limit_below_occupancy;
+  longint cover_buffer_full;
+  longint cover_reset_with_keys;
+  longint cover_shared_overcommitted;
+  longint cover_reserve_unbacked;
+  longint cover_update_marker;
+
+  // CHECK REPORTING
+  task automatic fail(input string message);
+    error_count++;
+    $error("cycle %0d: %s", cycle, message);
+    if (error_count >= ErrorLimit) begin
+      $fatal(1, "TEST FAILED tb_key_buffer: %0d errors", error_count);
+    end
+  endtask
+
+  // RANDOM DATA
+  function automatic pac_key_t random_key(input int tenant);
+    logic [KeyChunks*32-1:0] bits;
+    pac_key_t key;
+    for (int chunk = 0; chunk < KeyChunks; chunk++) begin
+      bits[chunk*32+:32] = $urandom();
+    end
+    key        = pac_key_t'(bits[KeyWidth-1:0]);
+    key.tenant = TenantWidth'(tenant);
+    key.tag    = next_tag;
+    next_tag   = next_tag + 1'b1;
+    return key;
+  endfunction
+
+  function automatic pac_context_t random_context();
+    logic [ContextChunks*32-1:0] bits;
+    for (int chunk = 0; chunk < ContextChunks; chunk++) begin
+      bits[chunk*32+:32] = $urandom();
+    end
+    return pac_context_t'(bits[$bits(pac_context_t)-1:0]);
+  endfunction
+
+  function automatic pac_result_t random_result();
+    logic [ResultChunks*32-1:0] bits;
+    for (int chunk = 0; chunk < ResultChunks; chunk++) begin
+      bits[chunk*32+:32] = $urandom();
+    end
+    return pac_result_t'(bits[$bits(pac_result_t)-1:0]);
+  endfunction
+
+  function automatic int pick_tenant(input logic [Tenants-1:0] mask);
+    int choice;
+    int seen;
+    choice = $urandom_range($countones(mask) - 1, 0);
+    seen   = 0;
+    for (int tenant = 0; tenant < Tenants; tenant++) begin
+      if (mask[tenant]) begin
+        if (seen == choice) begin
+          return tenant;
+        end
+        seen++;
+      end
+    end
+    return 0;
+  endfunction
+
+  // BUDGET REFERENCE
+  // Straight from the budget rule: the smaller of the limit room and the
+  // unused reserve plus the free shared pool, never below zero.
+  function automatic int reserve_total(input pac_tenant_cfg_t [Tenants-1:0] cfg);
+    int total = 0;
+    for (int tenant = 0; tenant < Tenants; tenant++) begin
+      total += int'(cfg[tenant].reserve);
+    end
+    return total;
+  endfunction
+
+  function automatic int shared_used(input int held[Tenants],
+                                     input pac_tenant_cfg_t [Tenants-1:0] cfg);
+    int total = 0;
+    for (int tenant = 0; tenant < Tenants; tenant++) begin
+      if (held[tenant] > int'(cfg[tenant].reserve)) begin
+        total += held[tenant] - int'(cfg[tenant].reserve);
+      end
+    end
+    return total;
+  endfunction
+
+  function automatic int budget(input int tenant, input int held[Tenants],
+                                input pac_tenant_cfg_t [Tenants-1:0] cfg);
+    int limit_room;
+    int reserve_left;
+    int pooled;
+    int result;
+    limit_room   = int'(cfg[tenant].limit) - held[tenant];
+    reserve_left = int'(cfg[tenant].reserve) - held[tenant];
+    if (reserve_left < 0) begin
+      reserve_left = 0;
+    end
+    pooled = reserve_left + (Entries - reserve_total(cfg)) - shared_used(held, cfg);
+    result = limit_room < pooled ? limit_room : pooled;
+    return result < 0 ? 0 : result;
+  endfunction
+
+  function automatic int total_held();
+    int total = 0;
+    for (int tenant = 0; tenant < Tenants; tenant++) begin
+      total += occupancy[tenant];
+    end
+    return total;
+  endfunction
+
+  // MODEL RESET
+  function automatic pac_tenant_cfg_t [Tenants-1:0] default_cfg();
+    pac_tenant_cfg_t [Tenants-1:0] cfg;
+    for (int tenant = 0; tenant < Tenants; tenant++) begin
+      cfg[tenant].enable     = 1'b0;
+      cfg[tenant].weight     = DefaultWeight;
+      cfg[tenant].limit      = DefaultLimit;
+      cfg[tenant].reserve    = DefaultReserve;
+      cfg[tenant].xoff_level = DefaultXoffLevel;
+    end
+    return cfg;
+  endfunction
+
+  task automatic reset_model();
+    for (int source = 0; source < Sources; source++) begin
+      accepted[source].delete();
+      rob_outstanding[source] = 0;
+      rob_tail[source]        = '0;
+      handshake_last[source]  = 1'b0;
+    end
+    for (int tenant = 0; tenant < Tenants; tenant++) begin
+      wait_ref[tenant].delete();
+      ready_ref[tenant].delete();
+      occupancy[tenant]      = 0;
+      occupancy_prev[tenant] = 0;
+    end
+    for (int entry = 0; entry < Entries; entry++) begin
+      entry_owned[entry] = 1'b0;
+    end
+    expected_ks0.delete();
+    for (int slot = 0; slot < GrantToKs0; slot++) begin
+      expected_ks0.push_back('{kind: PassNone, tenant: '0, record: '{default: 0}});
+    end
+    flight.delete();
+    last_winner        = Sources - 1;
+    allocations        = 0;
+    cycles_since_reset = 0;
+  endtask
+
+  // DRIVE: INPUTS OF ONE CYCLE
+  task automatic drive_idle();
+    key_tvalid                 = '0;
+    rob_ig_full                = '0;
+    rob_ig_tail                = '0;
+    sched_grant_kind_sc0       = PassNone;
+    sched_grant_tenant_sc0     = '0;
+    sched_grant_generation_sc0 = 1'b0;
+    bm_complete_rb0            = '0;
+    regs_tenant_cfg            = default_cfg();
+    cfg_target                 = default_cfg();
+    complete_now               = 1'b0;
+  endtask
+
+  task automatic drive_config();
+    int tenant;
+    int limit;
+    int reserve;
+    int level;
+    int reserves;
+    regs_tenant_cfg = cfg_target;
+    if ($urandom_range(99) >= config_write_percent) begin
+      return;
+    end
+    // The register block applies a whole BUFFER write or nothing.
+    tenant = $urandom_range(Tenants - 1, 0);
+    limit = $urandom_range(LimitMax, LimitMin);
+    reserve = ($urandom_range(3, 0) == 0) ? $urandom_range(limit, ReserveMin) :
+        int'(regs_tenant_cfg[tenant].reserve);
+    level = $urandom_range(LimitMax, 0);
+    reserves = reserve_total(regs_tenant_cfg) - int'(regs_tenant_cfg[tenant].reserve) + reserve;
+    if (reserve > limit || reserves > Entries) begin
+      return;
+    end
+    if (reserve != int'(regs_tenant_cfg[tenant].reserve) && !kb_regs_empty[tenant]) begin
+      return;
+    end
+    cfg_target[tenant].limit      = BudgetWidth'(limit);
+    cfg_target[tenant].reserve    = BudgetWidth'(reserve);
+    cfg_target[tenant].xoff_level = BudgetWidth'(level);
+    regs_tenant_cfg               = cfg_target;
+  endtask
+
+  task automatic drive_sources();
+    logic [TdataChunks*32-1:0] bits;
+    for (int source = 0; source < Sources; source++) begin
+      if (key_tvalid[source] && !handshake_last[source]) begin
+        continue;
+      end
+      key_tvalid[source] = 1'b0;
+      if (source_tenants[source] != '0 && $urandom_range(99) < source_rate[source]) begin
+        for (int chunk = 0; chunk < TdataChunks; chunk++) begin
+          bits[chunk*32+:32] = $urandom();
+        end
+        key_tdata[source] = bits[KeyTdataWidth-1:0];
+        key_tdata[source][KeyWidth-1:0] = random_key(pick_tenant(source_tenants[source]));
+        key_tvalid[source] = 1'b1;
+      end
+    end
+  endtask
+
+  task automatic drive_reorder();
+    for (int source = 0; source < Sources; source++) begin
+      rob_ig_full[source] = rob_outstanding[source] >= rob_capacity[source];
+      rob_ig_tail[source] = rob_tail[source];
+    end
+  endtask
+
+  task automatic drive_scheduler();
+    logic [Tenants-1:0] candidates;
+    int                 tenant;
+    sched_grant_kind_sc0       = PassNone;
+    sched_grant_tenant_sc0     = TenantWidth'($urandom());
+    sched_grant_generation_sc0 = 1'($urandom());
+    if ($urandom_range(99) < sched_update_percent) begin
+      sched_grant_kind_sc0 = PassUpdate;
+      return;
+    end
+    if ($urandom_range(99) < sched_idle_percent) begin
+      return;
+    end
+    candidates = (kb_sched_ready_nonempty | kb_sched_wait_nonempty) & sched_tenants;
+    if (candidates == '0) begin
+      return;
+    end
+    tenant = pick_tenant(candidates);
+    sched_grant_tenant_sc0 = TenantWidth'(tenant);
+    if (kb_sched_ready_nonempty[tenant] && (!kb_sched_wait_nonempty[tenant] || $urandom_range(
+            99
+        ) < sched_next_percent)) begin
+      sched_grant_kind_sc0 = PassNext;
+    end else begin
+      sched_grant_kind_sc0 = PassFirst;
+    end
+  endtask
+
+  task automatic drive_pipeline();
+    int ready_count;
+    int pick;
+    int index;
+    complete_now    = 1'b0;
+    bm_complete_rb0 = '0;
+    if (pipe_in_order) begin
+      if (flight.size() > 0 && flight[0].ready_cycle <= cycle) begin
+        complete_record = flight[0].record;
+        void'(flight.pop_front());
+        complete_now = 1'b1;
+      end
+    end else if ($urandom_range(99) < pipe_complete_percent) begin
+      ready_count = 0;
+      foreach (flight[item]) begin
+        if (flight[item].ready_cycle <= cycle) begin
+          ready_count++;
+        end
+      end
+      if (ready_count > 0) begin
+        pick  = $urandom_range(ready_count - 1, 0);
+        index = -1;
+        foreach (flight[item]) begin
+          if (flight[item].ready_cycle <= cycle) begin
+            if (pick == 0 && index < 0) begin
+              index = item;
+            end
+            pick--;
+          end
+        end
+        complete_record = flight[index].record;
+        flight.delete(index);
+        complete_now = 1'b1;
+      end
+    end
+    if (!complete_now) begin
+      return;
+    end
+    complete_record.passes_done++;
+    complete_recirculate = complete_record.passes_done < complete_record.passes_total;
+    if (complete_recirculate) begin
+      complete_record.chain = random_context();
+    end
+    bm_complete_rb0.valid       = 1'b1;
+    bm_complete_rb0.recirculate = complete_recirculate;
+    bm_complete_rb0.entry       = EntryWidth'(complete_record.entry);
+    bm_complete_rb0.tenant      = complete_record.stored.key.tenant;
+    bm_complete_rb0.generation  = complete_record.generation;
+    bm_complete_rb0.source      = complete_record.stored.source;
+    bm_complete_rb0.rob_slot    = complete_record.stored.rob_slot;
+    bm_complete_rb0.chain       = complete_record.chain;
+    bm_complete_rb0.result      = random_result();
+  endtask
+
+  // SAMPLE: REGISTERED OUTPUTS AGAINST THE REFERENCE
+  task automatic check_state();
+    pac_tenant_cfg_t [Tenants-1:0] cfg;
+    bit                            expect_ok;
+    bit                            expect_xoff;
+    int                            shared;
+    int                            pool;
+    cfg    = cfg_delay2;
+    shared = shared_used(occupancy, cfg);
+    pool   = Entries - reserve_total(cfg);
+    for (int tenant = 0; tenant < Tenants; tenant++) begin
+      expect_ok = cycles_since_reset > 0 && budget(tenant, occupancy, cfg) > 0;
+      expect_xoff = cycles_since_reset > 0 &&
+          budget(tenant, occupancy_prev, cfg) <= int'(cfg[tenant].xoff_level);
+      if (kb_ig_budget_ok[tenant] != expect_ok) begin
+        fail($sformatf(
+             "tenant %0d budget_ok %b, expected %b (held %0d, limit %0d, reserve %0d, shared %0d of %0d)",
+             tenant,
+             kb_ig_budget_ok[tenant],
+             expect_ok,
+             occupancy[tenant],
+             cfg[tenant].limit,
+             cfg[tenant].reserve,
+             shared,
+             pool
+             ));
+      end
+      if (key_xoff[tenant] != expect_xoff) begin
+        fail($sformatf("tenant %0d xoff %b, expected %b", tenant, key_xoff[tenant], expect_xoff));
+      end
+      if (kb_regs_empty[tenant] != (occupancy[tenant] == 0)) begin
+        fail($sformatf(
+             "tenant %0d empty %b with %0d held", tenant, kb_regs_empty[tenant], occupancy[tenant]
+             ));
+      end
+      if (kb_sched_wait_nonempty[tenant] != (wait_ref[tenant].size() > 0)) begin
+        fail($sformatf(
+             "tenant %0d wait flag %b with %0d waiting",
+             tenant,
+             kb_sched_wait_nonempty[tenant],
+             wait_ref[tenant].size()
+             ));
+      end
+      if (kb_sched_ready_nonempty[tenant] != (ready_ref[tenant].size() > 0)) begin
+        fail($sformatf(
+             "tenant %0d ready flag %b with %0d ready",
+             tenant,
+             kb_sched_ready_nonempty[tenant],
+             ready_ref[tenant].size()
+             ));
+      end
+      // Guaranteed entries, stated on their own
+      if (cycles_since_reset > 0 && shared <= pool && occupancy[tenant] < int'(cfg[tenant].reserve)
+          && occupancy[tenant] < int'(cfg[tenant].limit) && !kb_ig_budget_ok[tenant]) begin
+        fail($sformatf(
+             "tenant %0d below its reserve (%0d of %0d) without budget",
+             tenant,
+             occupancy[tenant],
+             cfg[tenant].reserve
+             ));
+      end
+      // A reserve raised while the shared pool is in use can leave the pool
+      // overcommitted. The budget rule then gives no entry even below the
+      // reserve, which is counted here and not treated as an error.
+      if (cycles_since_reset > 0 && shared > pool && occupancy[tenant] < int'(cfg[tenant].reserve)
+          && occupancy[tenant] < int'(cfg[tenant].limit) && !kb_ig_budget_ok[tenant]) begin
+        cover_reserve_unbacked++;
+      end
+      if (occupancy[tenant] > int'(cfg[tenant].limit)) begin
+        cover_limit_below_occupancy++;
+      end
+    end
+    if (shared > pool) begin
+      cover_shared_overcommitted++;
+    end
+    if (total_held() > Entries) begin
+      fail($sformatf("%0d keys held in %0d entries", total_held(), Entries));
+    end
+    if (total_held() == Entries) begin
+      cover_buffer_full++;
+    end
+    if (key_xoff != '0) begin
+      cover_xoff++;
+    end
+  endtask
+
+  task automatic check_pass();
+    expected_pass_t expected;
+    pac_pass_t      pass;
+    expected  = expected_ks0.pop_front();
+    pass      = '0;
+    pass.kind = expected.kind;
+    if (expected.kind == PassFirst || expected.kind == PassNext) begin
+      pass.tenant     = expected.tenant;
+      pass.generation = expected.record.generation;
+      pass.source     = expected.record.stored.source;
+      pass.rob_slot   = expected.record.stored.rob_slot;
+      pass.key        = expected.record.stored.key;
+    end
+    if (expected.kind == PassFirst) begin
+      pass.entry = kb_ks_pass_ks0.entry;
+      expected.record.entry = int'(kb_ks_pass_ks0.entry);
+      if (entry_owned[expected.record.entry]) begin
+        fail($sformatf("first pass in entry %0d, which another key holds", expected.record.entry));
+      end
+      entry_owned[expected.record.entry] = 1'b1;
+    end
+    if (expected.kind == PassNext) begin
+      pass.entry = EntryWidth'(expected.record.entry);
+      pass.chain = expected.record.chain;
+    end
+    if (kb_ks_pass_ks0 != pass) begin
+      fail($sformatf("pass at KS0\n  got      %p\n  expected %p", kb_ks_pass_ks0, pass));
+    end
+    if (expected.kind == PassUpdate) begin
+      cover_update_marker++;
+    end
+    if (expected.kind == PassFirst || expected.kind == PassNext) begin
+      passes_seen++;
+      flight.push_back('{record: expected.record,
+                       ready_cycle: cycle + (pipe_in_order ? PipeLatency : pipe_min_latency)});
+    end
+  endtask
+
+  // SAMPLE: ADMISSION
+  task automatic check_ingress();
+    logic [Sources-1:0] admissible;
+    logic [Tenants-1:0] stall;
+    int                 winner;
+    int                 tenant;
+    admissible = '0;
+    stall      = '0;
+    for (int source = 0; source < Sources; source++) begin
+      if (accepted[source].size() > 0) begin
+        tenant = int'(accepted[source][0].tenant);
+        if (!kb_ig_budget_ok[tenant]) begin
+          stall[tenant] = 1'b1;
+        end else if (!rob_ig_full[source]) begin
+          admissible[source] = 1'b1;
+        end
+        if (rob_ig_full[source]) begin
+          cover_rob_full++;
+        end
+      end
+    end
+    if (stall != '0) begin
+      cover_budget_stall++;
+    end
+    if (ig_regs_stall != stall) begin
+      fail($sformatf("stall %h, expected %h", ig_regs_stall, stall));
+    end
+    if (ig_kb_push_ig1 != (admissible != '0) || ig_rob_alloc_ig1 != ig_kb_push_ig1) begin
+      fail($sformatf(
+           "push %b alloc %b with admissible heads %b", ig_kb_push_ig1, ig_rob_alloc_ig1, admissible
+           ));
+      return;
+    end
+    if (!ig_kb_push_ig1) begin
+      return;
+    end
+    winner = -1;
+    for (int offset = 1; offset <= Sources; offset++) begin
+      if (winner < 0 && admissible[(last_winner+offset)%Sources]) begin
+        winner = (last_winner + offset) % Sources;
+      end
+    end
+    if (int'(ig_kb_key_ig1.source) != winner || int'(ig_rob_source_ig1) != winner) begin
+      fail($sformatf("source %0d admitted, round robin expects %0d", ig_kb_key_ig1.source, winner));
+      return;
+    end
+    if (ig_kb_key_ig1.key != accepted[winner][0] || ig_kb_key_ig1.rob_slot != rob_tail[winner]) begin
+      fail($sformatf(
+           "source %0d pushed tag %h slot %0d, expected tag %h slot %0d",
+           winner,
+           ig_kb_key_ig1.key.tag,
+           ig_kb_key_ig1.rob_slot,
+           accepted[winner][0].tag,
+           rob_tail[winner]
+           ));
+    end
+    last_winner = winner;
+  endtask
+
+  // SAMPLE: APPLY THE EVENTS OF THE CYCLE
+  task automatic apply_events();
+    int             tenant;
+    int             source;
+    int             free_list;
+    bit             push_now;
+    bit             release_now;
+    bit             recirculate_now;
+    int             push_tenant;
+    int             grant_tenant;
+    expected_pass_t expected;
+
+    push_now = ig_kb_push_ig1;
+    push_tenant = int'(ig_kb_key_ig1.key.tenant);
+    release_now = complete_now && !complete_recirculate;
+    recirculate_now = complete_now && complete_recirculate;
+    grant_tenant = int'(sched_grant_tenant_sc0);
+    free_list = Entries - total_held() - ((allocations < Entries) ? Entries - allocations : 0);
+
+    // Coverage, on the state before the cycle
+    if (push_now && sched_grant_kind_sc0 == PassFirst && grant_tenant == push_tenant) begin
+      cover_wait_append_pop++;
+      if (wait_ref[push_tenant].size() == 1) begin
+        cover_wait_append_pop_single++;
+      end
+    end
+    if (recirculate_now && sched_grant_kind_sc0 == PassNext
+        && grant_tenant == int'(complete_record.stored.key.tenant)) begin
+      cover_ready_append_pop++;
+      if (ready_ref[grant_tenant].size() == 1) begin
+        cover_ready_append_pop_single++;
+      end
+    end
+    if (push_now && release_now && push_tenant == int'(complete_record.stored.key.tenant)) begin
+      cover_push_release_same_tenant++;
+    end
+    if (push_now && release_now && allocations >= Entries) begin
+      cover_free_pop_append++;
+      if (free_list == 1) begin
+        cover_free_pop_append_single++;
+      end
+    end
+    if (push_now && complete_now && (sched_grant_kind_sc0 == PassFirst
+        || sched_grant_kind_sc0 == PassNext) && grant_tenant == push_tenant
+        && push_tenant == int'(complete_record.stored.key.tenant)) begin
+      cover_all_operations_one_tenant++;
+    end
+    if (push_now && occupancy[push_tenant] < int'(cfg_delay2[push_tenant].reserve) && shared_used(
+            occupancy, cfg_delay2
+        ) >= Entries - reserve_total(
+            cfg_delay2
+        )) begin
+      cover_reserve_admit_pool_full++;
+    end
+
+    // Grant at SC0, taken before this cycle's appends
+    expected.kind   = sched_grant_kind_sc0;
+    expected.tenant = sched_grant_tenant_sc0;
+    expected.record = '{default: 0};
+    if (sched_grant_kind_sc0 == PassFirst) begin
+      if (wait_ref[grant_tenant].size() == 0) begin
+        fail($sformatf("first pass granted to tenant %0d with no waiting key", grant_tenant));
+        expected.kind = PassNone;
+      end else begin
+        expected.record.stored       = wait_ref[grant_tenant].pop_front();
+        expected.record.generation   = sched_grant_generation_sc0;
+        expected.record.passes_total = $urandom_range(max_passes, 1);
+        expected.record.passes_done  = 0;
+      end
+    end else if (sched_grant_kind_sc0 == PassNext) begin
+      if (ready_ref[grant_tenant].size() == 0) begin
+        fail($sformatf("next pass granted to tenant %0d with no ready key", grant_tenant));
+        expected.kind = PassNone;
+      end else begin
+        expected.record = ready_ref[grant_tenant].pop_front();
+      end
+    end
+    expected_ks0.push_back(expected);
+
+    // Completion at RB0
+    if (recirculate_now) begin
+      ready_ref[int'(complete_record.stored.key.tenant)].push_back(complete_record);
+    end
+    if (release_now) begin
+      tenant = int'(complete_record.stored.key.tenant);
+      source = int'(complete_record.stored.source);
+      occupancy[tenant]--;
+      rob_outstanding[source]--;
+      entry_owned[complete_record.entry] = 1'b0;
+      keys_done++;
+    end
+
+    // Push at IG1
+    if (push_now) begin
+      source = int'(ig_kb_key_ig1.source);
+      wait_ref[push_tenant].push_back(ig_kb_key_ig1);
+      occupancy[push_tenant]++;
+      rob_outstanding[source]++;
+      rob_tail[source] = rob_tail[source] + 1'b1;
+      void'(accepted[source].pop_front());
+      allocations++;
+    end
+
+    // Handshakes at the ports
+    for (int port = 0; port < Sources; port++) begin
+      handshake_last[port] = key_tvalid[port] && key_tready[port];
+      if (handshake_last[port]) begin
+        accepted[port].push_back(pac_key_t'(key_tdata[port][KeyWidth-1:0]));
+        keys_accepted++;
+      end
+    end
+  endtask
+
+  // ONE CYCLE
+  bit reset_request;
+  int reset_hold;
+
+  task automatic step();
+    @(posedge clk);
+    #DriveDelay;
+    cycle++;
+    if (cycle > WatchdogCycles) begin
+      $fatal(1, "TEST FAILED tb_key_buffer: watchdog after %0d cycles", cycle);
+    end
+
+    if (reset_request) begin
+      reset_request = 1'b0;
+      reset_hold    = 3;
+      if (total_held() > 0) begin
+        cover_reset_with_keys++;
+      end
+    end
+    if (reset_hold > 0) begin
+      reset_hold--;
+      rst_n = 1'b0;
+      drive_idle();
+    end else begin
+      rst_n = 1'b1;
+      drive_config();
+      drive_sources();
+      drive_reorder();
+      drive_scheduler();
+      drive_pipeline();
+    end
+
+    #SampleDelay;
+    if (!rst_n) begin
+      if (key_tready != '0 || key_xoff != '0 || kb_ig_budget_ok != '0 || ig_kb_push_ig1) begin
+        fail("ports active in reset");
+      end
+      reset_model();
+    end else begin
+      check_state();
+      check_pass();
+      check_ingress();
+      for (int tenant = 0; tenant < Tenants; tenant++) begin
+        occupancy_prev[tenant] = occupancy[tenant];
+      end
+      apply_events();
+      cycles_since_reset++;
+    end
+    cfg_delay2 = cfg_delay1;
+    cfg_delay1 = regs_tenant_cfg;
+  endtask
+
+  // PHASES
+  task automatic set_defaults();
+    for (int source = 0; source < Sources; source++) begin
+      source_rate[source]    = 50;
+      source_tenants[source] = '1;
+      rob_capacity[source]   = RobSlots;
+    end
+    sched_idle_percent    = 10;
+    sched_update_percent  = 5;
+    sched_next_percent    = 80;
+    sched_tenants         = '1;
+    pipe_in_order         = 1'b1;
+    pipe_min_latency      = PipeLatency;
+    pipe_complete_percent = 100;
+    max_passes            = MaxChain;
+    config_write_percent  = 0;
+  endtask
+
+  task automatic run(input string name, input int cycles);
+    longint start_accepted = keys_accepted;
+    longint start_done = keys_done;
+    for (int count = 0; count < cycles; count++) begin
+      step();
+    end
+    $display("phase %s: %0d cycles, %0d keys accepted, %0d done", name, cycles,
+             keys_accepted - start_accepted, keys_done - start_done);
+  endtask
+
+  task automatic drain();
+    int idle = 0;
+    for (int source = 0; source < Sources; source++) begin
+      source_rate[source] = 0;
+    end
+    sched_idle_percent    = 0;
+    sched_update_percent  = 0;
+    sched_tenants         = '1;
+    config_write_percent  = 0;
+    pipe_complete_percent = 100;
+    for (int source = 0; source < Sources; source++) begin
+      rob_capacity[source] = RobSlots;
+    end
+    while (idle < 8) begin
+      step();
+      idle = (total_held() == 0 && key_tvalid == '0) ? idle + 1 : 0;
+      for (int source = 0; source < Sources; source++) begin
+        if (accepted[source].size() > 0) begin
+          idle = 0;
+        end
+      end
+    end
+    if (kb_sched_wait_nonempty != '0 || kb_sched_ready_nonempty != '0 || kb_regs_empty != '1
+        || flight.size() != 0) begin
+      fail("buffer not empty after the drain");
+    end
+    $display("phase %s: done at cycle %0d", "drain", cycle);
+  endtask
+
+  task automatic require(input string name, input longint count);
+    $display("  %s: %0d", name, count);
+    if (count == 0) begin
+      fail($sformatf("case never reached: %s", name));
+    end
+  endtask
+
+  // MAIN
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    $display("tb_key_buffer seed %0d, %s", seed, IsV6 ? "V6" : "V4");
+
+    cycle         = 0;
+    error_count   = 0;
+    next_tag      = '0;
+    keys_accepted = 0;
+    keys_done     = 0;
+    passes_seen   = 0;
+    reset_request = 1'b0;
+    reset_hold    = 0;
+    cfg_delay1    = default_cfg();
+    cfg_delay2    = default_cfg();
+    key_tdata     = '0;
+    drive_idle();
+
+    // Give the asynchronous reset an edge before the first clock, whatever
+    // the flops start from.
+    rst_n = 1'b1;
+    #DriveDelay;
+    rst_n = 1'b0;
+    set_defaults();
+    reset_model();
+    reset_hold = 3;
+
+    // Mixed traffic at the reset configuration
+    run("random", 3000);
+
+    // Small reorder buffers and register writes
+    for (int source = 0; source < Sources; source++) begin
+      rob_capacity[source] = (source < 2) ? $urandom_range(8, 1) : RobSlots;
+    end
+    config_write_percent = 5;
+    for (int round = 0; round < 8; round++) begin
+      sched_tenants = 16'($urandom()) | 16'h1;
+      run("config", 500);
+    end
+    set_defaults();
+    drain();
+    cfg_target = default_cfg();
+
+    // Two flooding tenants fill the shared pool while the others keep their reserve
+    set_defaults();
+    cfg_target[0].limit = BudgetWidth'(LimitMax);
+    cfg_target[1].limit = BudgetWidth'(LimitMax);
+    source_tenants[0]   = 16'h0001;
+    source_tenants[1]   = 16'h0002;
+    source_tenants[2]   = 16'hfffc;
+    source_tenants[3]   = 16'hfffc;
+    source_rate[0]      = 90;
+    source_rate[1]      = 90;
+    sched_tenants       = 16'hfffc;
+    sched_idle_percent  = 40;
+    run("guarantee", 3000);
+    sched_tenants = '1;
+    run("guarantee", 1000);
+    drain();
+
+    // Every tenant at the top limit and a slow scheduler keep the buffer full
+    for (int tenant = 0; tenant < Tenants; tenant++) begin
+      cfg_target[tenant].limit = BudgetWidth'(LimitMax);
+    end
+    set_defaults();
+    source_rate[0]        = 100;
+    source_rate[1]        = 100;
+    source_rate[2]        = 100;
+    source_rate[3]        = 100;
+    sched_idle_percent    = 55;
+    sched_update_percent  = 0;
+    pipe_in_order         = 1'b0;
+    pipe_min_latency      = 2;
+    pipe_complete_percent = 80;
+    run("full", 4000);
+    drain();
+
+    // One tenant on every source, so list operations meet
+    cfg_target = default_cfg();
+    cfg_target[5].limit = BudgetWidth'(LimitMax);
+    set_defaults();
+    for (int source = 0; source < Sources; source++) begin
+      source_tenants[source] = 16'h0020;
+      source_rate[source]    = 70;
+    end
+    sched_idle_percent    = 15;
+    sched_next_percent    = 50;
+    pipe_in_order         = 1'b0;
+    pipe_min_latency      = 1;
+    pipe_complete_percent = 70;
+    run("collision", 4000);
+
+    // Reset in mid traffic, twice, then carry on
+    set_defaults();
+    config_write_percent = 2;
+    run("reset", 700);
+    reset_request = 1'b1;
+    run("reset", 900);
+    pipe_in_order = 1'b0;
+    pipe_min_latency = 1;
+    pipe_complete_percent = 60;
+    reset_request = 1'b1;
+    run("reset", 1500);
+    drain();
+
+    $display("cases reached:");
+    require("wait append and pop", cover_wait_append_pop);
+    require("wait append and pop, one entry", cover_wait_append_pop_single);
+    require("ready append and pop", cover_ready_append_pop);
+    require("ready append and pop, one entry", cover_ready_append_pop_single);
+    require("push and release, one tenant", cover_push_release_same_tenant);
+    require("free list pop and append", cover_free_pop_append);
+    require("free list pop and append, one entry", cover_free_pop_append_single);
+    require("all operations, one tenant", cover_all_operations_one_tenant);
+    require("budget stall", cover_budget_stall);
+    require("xoff", cover_xoff);
+    require("reorder buffer full", cover_rob_full);
+    require("reserve admitted, pool used up", cover_reserve_admit_pool_full);
+    require("limit below occupancy", cover_limit_below_occupancy);
+    require("buffer full", cover_buffer_full);
+    require("reset with keys held", cover_reset_with_keys);
+    require("update marker", cover_update_marker);
+    $display("  %s: %0d", "shared pool overcommitted", cover_shared_overcommitted);
+    $display("  %s: %0d", "below reserve without budget", cover_reserve_unbacked);
+    $display("%0d keys accepted, %0d done, %0d passes, %0d cycles", keys_accepted, keys_done,
+             passes_seen, cycle);
+
+    if (error_count != 0) begin
+      $fatal(1, "TEST FAILED tb_key_buffer: %0d errors", error_count);
+    end
+    $display("TEST PASSED tb_key_buffer");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,118 @@
+// Assertions on key admission.
+module pac_ingress_checker
+  import pac_pkg::*;
+(
+    input logic                                                 clk,
+    input logic                                                 rst_n,
+    input logic            [    Sources-1:0]                    key_tvalid,
+    input logic            [    Sources-1:0]                    key_tready,
+    input logic            [    Sources-1:0][KeyTdataWidth-1:0] key_tdata,
+    input logic            [    Tenants-1:0]                    kb_ig_budget_ok,
+    input logic            [    Sources-1:0]                    rob_ig_full,
+    input logic            [    Sources-1:0][ RobSlotWidth-1:0] rob_ig_tail,
+    input logic                                                 ig_kb_push_ig1,
+    input pac_stored_key_t                                      ig_kb_key_ig1,
+    input logic                                                 ig_rob_alloc_ig1,
+    input logic            [SourceWidth-1:0]                    ig_rob_source_ig1,
+    input logic            [    Tenants-1:0]                    ig_regs_stall,
+    input logic            [    Sources-1:0]                    head_valid_ig1,
+    input pac_key_t        [    Sources-1:0]                    head_key_ig1,
+    input logic            [    Sources-1:0]                    admissible_ig1,
+    input logic            [    Sources-1:0]                    grant_ig1
+);
+
+  localparam int WaitWidth = SourceWidth + 2;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // READY IN RESET
+  a_tready_low_in_reset :
+  assert property (disable iff (1'b0) !rst_n |-> key_tready == '0)
+  else $error("key_tready %b in reset", key_tready);
+
+  // ADMITTED KEY
+  pac_stored_key_t winner;
+  logic [SourceWidth-1:0] winner_source;
+
+  assign winner_source = ig_kb_key_ig1.source;
+
+  always_comb begin
+    winner.source   = winner_source;
+    winner.rob_slot = rob_ig_tail[winner_source];
+    winner.key      = head_key_ig1[winner_source];
+  end
+
+  a_push_one_source :
+  assert property (ig_kb_push_ig1 |-> $onehot(grant_ig1) && grant_ig1[winner_source])
+  else $error("push with grant %b for source %0d", grant_ig1, winner_source);
+
+  a_push_admissible :
+  assert property (ig_kb_push_ig1 |-> head_valid_ig1[winner_source]
+      && kb_ig_budget_ok[ig_kb_key_ig1.key.tenant] && !rob_ig_full[winner_source])
+  else
+    $error(
+        "key of tenant %0d from source %0d pushed without budget or slot",
+        ig_kb_key_ig1.key.tenant,
+        winner_source
+    );
+
+  a_push_fields :
+  assert property (ig_kb_push_ig1 |-> ig_kb_key_ig1 == winner)
+  else $error("pushed key differs from the head of source %0d", winner_source);
+
+  a_reorder_alloc :
+  assert property (ig_rob_alloc_ig1 == ig_kb_push_ig1
+      && (ig_kb_push_ig1 -> ig_rob_source_ig1 == winner_source))
+  else $error("reorder allocation out of step with the push");
+
+  a_work_conserving :
+  assert property (|admissible_ig1 |-> ig_kb_push_ig1)
+  else $error("admissible heads %b left idle", admissible_ig1);
+
+  // FAIRNESS
+  logic [Sources-1:0][WaitWidth-1:0] passed_over;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      passed_over <= '0;
+    end else begin
+      for (int source = 0; source < Sources; source++) begin
+        if (!admissible_ig1[source] || grant_ig1[source]) begin
+          passed_over[source] <= '0;
+        end else begin
+          passed_over[source] <= passed_over[source] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar source = 0; source < Sources; source++) begin : g_source
+    a_bounded_wait :
+    assert property (passed_over[source] < WaitWidth'(Sources))
+    else $error("source %0d admissible and passed over %0d times", source, passed_over[source]);
+
+    a_stall_counted :
+    assert property (head_valid_ig1[source] && !kb_ig_budget_ok[head_key_ig1[source].tenant]
+        |-> ig_regs_stall[head_key_ig1[source].tenant])
+    else $error("source %0d waits for budget without a stall", source);
+
+    // Upstream must hold a key it presents until it is taken.
+    a_upstream_holds :
+    assert property (key_tvalid[source] && !key_tready[source] |=> key_tvalid[source] && $stable(
+        key_tdata[source]
+    ))
+    else $error("source %0d withdrew or changed a waiting key", source);
+  end
+
+  for (genvar tenant = 0; tenant < Tenants; tenant++) begin : g_tenant
+    a_stall_needs_cause :
+    assert property (ig_regs_stall[tenant] |-> !kb_ig_budget_ok[tenant])
+    else $error("stall reported for tenant %0d with budget", tenant);
+  end
+
+endmodule
+
+bind pac_ingress pac_ingress_checker u_checker (.*);
