@@ -14,6 +14,7 @@ KNOWN_FAILING=${KNOWN_FAILING:-dv/tests/known_failing.txt}
 TEST_BUILD_DIR=${TEST_BUILD_DIR:-build/tests}
 TEST_JOBS=${TEST_JOBS:-2}
 TEST_TIMEOUT=${TEST_TIMEOUT:-600}
+SIM_ONLY=${SIM_ONLY:-0}
 
 # One job in its own folder: run its command, keep the log and exit code.
 if [[ ${1:-} == --job ]]; then
@@ -138,6 +139,8 @@ for index in "${!names[@]}"; do
   fi
   first_jobs+=("$job_dir")
 
+  [[ $SIM_ONLY == 1 ]] && continue
+
   # Verilator build, shared by tests of one top, file list and variant
   key=$(printf '%s %s %s' "$top" "$files" "${variants[$index]}" | md5sum | cut -c1-10)
   build_dir=$TEST_BUILD_DIR/verilator-build/$top-${variants[$index]}-$key
@@ -173,7 +176,10 @@ run_jobs "${first_jobs[@]}"
 
 # A test whose build failed is not run on Verilator.
 runnable=()
+kinds=(sim verilator)
+[[ $SIM_ONLY == 1 ]] && kinds=(sim)
 for index in "${!names[@]}"; do
+  [[ $SIM_ONLY == 1 ]] && break
   build_dir=${build_dirs[$index]}
   job_dir=$TEST_BUILD_DIR/verilator/${names[$index]}
   if [[ $(cat "$build_dir/exit_code" 2>/dev/null) == 0 ]]; then
@@ -184,7 +190,7 @@ for index in "${!names[@]}"; do
     echo 0 >"$job_dir/milliseconds"
   fi
 done
-((${#runnable[@]} == 0)) || run_jobs "${runnable[@]}"
+((${#runnable[@]} == 0)) || [[ $SIM_ONLY == 1 ]] || run_jobs "${runnable[@]}"
 
 # REPORT
 passed=0
@@ -211,7 +217,7 @@ verdict() {
 
 for index in "${!names[@]}"; do
   name=${names[$index]}
-  for kind in sim verilator; do
+  for kind in "${kinds[@]}"; do
     job_dir=$TEST_BUILD_DIR/$kind/$name
     problem=$(verdict "$job_dir" "${tops[$index]}")
     seconds=$(awk -v ms="$(cat "$job_dir/milliseconds" 2>/dev/null || echo 0)" \

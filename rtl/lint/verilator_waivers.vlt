@@ -19,5 +19,5 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pac_pkg.sv" -match "*'SpillLatency'*"
 lint_off -rule SYNCASYNCNET -file "*rtl/common/pac_reset_sync.sv" -match "*stage_q*"
 
 // Bound checkers use the synchronized reset in their disable condition, which
-// Verilator reports as a mixed synchronous and asynchronous use.
-lint_off -rule SYNCASYNCNET -match "*rst_n*"
+// the linter reports as a mixed synchronous and asynchronous use.
+lint_off -rule SYNCASYNCNET -file "*" -match "*rst_n*"

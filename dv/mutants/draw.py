@@ -1,0 +1,137 @@
+#!/usr/bin/env python3
+"""Draw mutant lines across the RTL units and append them to mutants.tsv.
+
+Lines are drawn with shuf from a fixed random source, half from control
+logic and half from datapath logic. Each drawn line gets the first fault
+from the operator list that applies to it. Rows already in the table are
+kept, so a later draw only adds rows.
+"""
+import argparse
+import hashlib
+import pathlib
+import re
+import subprocess
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+HEADER = "id\tfile\tline\tclass\told\tnew\ttest\n"
+
+# Fixed fault operators, tried in this order on a line
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"<=(?=\s*[^=])", None),  # assignment or compare, handled below
+    (r">=", ">"),
+    (r"(?<![<>=!])<(?![<=])", "<="),
+    (r"(?<![<>=!-])>(?![>=])", ">="),
+    (r"\+ 1\b", "- 1"),
+    (r"- 1\b", "+ 1"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"!(?!=)", ""),
+    (r"~", ""),
+    (r"\s&\s", " | "),
+    (r"\s\|\s", " & "),
+]
+
+CONTROL_WORDS = re.compile(
+    r"valid|ready|grant|pop|push|count|credit|pending|enable|full|empty|"
+    r"state|head|tail|alloc|free|request|retire|last|first|skip|error|"
+    r"flip|fence|generation|occupancy|budget|xoff|advance|stall")
+
+
+def candidate_lines(path):
+    """Lines of logic, not declarations, comments or assertions."""
+    lines = path.read_text().splitlines()
+    picked = []
+    for number, text in enumerate(lines, start=1):
+        code = text.split("//")[0].strip()
+        if not code or code.startswith(("module", "endmodule", "import",
+                                        "localparam", "parameter", "logic",
+                                        "typedef", "input", "output",
+                                        "assert", "assume", "cover",
+                                        "`", "function", "end", "begin",
+                                        "case", "default", "genvar", "for",
+                                        "always", "initial", ")", "(", "."
+                                        )):
+            continue
+        if mutate(code) is None:
+            continue
+        picked.append((number, text))
+    return picked
+
+
+def mutate(text):
+    for pattern, replacement in OPERATORS:
+        if replacement is None:
+            match = re.search(r"(?<=\S)\s<=\s", text)
+            if match and not re.match(r"^\s*\w[\w\.\[\]]*\s*<=", text):
+                return text[:match.start()] + " < " + text[match.end():]
+            continue
+        match = re.search(pattern, text)
+        if match:
+            return text[:match.start()] + replacement + text[match.end():]
+    return None
+
+
+def shuf(items, count, seed):
+    source = ROOT / "build" / "mutants" / f"random-{seed}"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    source.write_bytes(hashlib.sha256(seed.encode()).digest() * 4096)
+    result = subprocess.run(
+        ["shuf", "-n", str(count), f"--random-source={source}"],
+        input="\n".join(items) + "\n", capture_output=True, text=True,
+        check=True)
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--seed", required=True)
+    parser.add_argument("--count", type=int, required=True)
+    parser.add_argument("--units", nargs="+", required=True,
+                        help="file=test pairs")
+    args = parser.parse_args()
+
+    existing = TABLE.read_text().splitlines()[1:] if TABLE.exists() else []
+    taken = {(row.split("\t")[1], row.split("\t")[2]) for row in existing}
+    next_id = len(existing) + 1
+
+    control, datapath = [], []
+    tests = {}
+    for pair in args.units:
+        file_name, test = pair.split("=")
+        tests[file_name] = test
+        for number, text in candidate_lines(ROOT / file_name):
+            if (file_name, str(number)) in taken:
+                continue
+            key = f"{file_name}:{number}"
+            (control if CONTROL_WORDS.search(text) else datapath).append(key)
+
+    half = args.count // 2
+    drawn = [(key, "control") for key in shuf(control, half, args.seed + "c")]
+    drawn += [(key, "datapath")
+              for key in shuf(datapath, args.count - half, args.seed + "d")]
+
+    rows = []
+    for key, kind in drawn:
+        file_name, number = key.rsplit(":", 1)
+        text = (ROOT / file_name).read_text().splitlines()[int(number) - 1]
+        old = text.strip()
+        new = mutate(old)
+        rows.append(f"M{next_id:02d}\t{file_name}\t{number}\t{kind}\t{old}\t"
+                    f"{new}\t{tests[file_name]}")
+        next_id += 1
+
+    with TABLE.open("a" if existing else "w") as table:
+        if not existing:
+            table.write(HEADER)
+        for row in rows:
+            table.write(row + "\n")
+    print(f"{len(rows)} rows added to {TABLE.relative_to(ROOT)}")
+
+
+if __name__ == "__main__":
+    main()
