@@ -38,19 +38,6 @@ module pac_bucket_match
     pac_context_t            chain;
   } track_t;
 
-  // Total order: a wins over b when a hits and b misses, or on a larger
-  // priority, or on equal priority and a lower rule index. The action takes
-  // no part in it.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic outranks(pac_match_t a, pac_match_t b);
-    logic higher;
-    logic tie_lower;
-    higher = a.rule_priority > b.rule_priority;
-    tie_lower = (a.rule_priority == b.rule_priority) && (a.rule_index < b.rule_index);
-    return a.hit && (!b.hit || higher || tie_lower);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // BK0 DECODE
   logic               lookup_bk0;
   logic               read_bk0;
@@ -295,7 +282,7 @@ module pac_bucket_match
     end else begin
       spill_rs0 = track_rs0.chain.spill;
     end
-    merged_rs0 = outranks(spill_rs0, bucket_rs0) ? spill_rs0 : bucket_rs0;
+    merged_rs0 = pac_outranks(spill_rs0, bucket_rs0) ? spill_rs0 : bucket_rs0;
   end
 
   // OUTCOME

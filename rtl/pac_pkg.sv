@@ -27,10 +27,17 @@ package pac_pkg;
   localparam int TenantWidth = 4;
   localparam int Sources = 4;
   localparam int SourceWidth = 2;
+`ifdef PAC_SMALL
+  localparam int Entries = 8;               // proof size
+  localparam int EntryWidth = 3;
+  localparam int RobSlots = 4;
+  localparam int RobSlotWidth = 2;
+`else
   localparam int Entries = 128;             // key buffer
   localparam int EntryWidth = 7;
   localparam int RobSlots = 128;            // per source
   localparam int RobSlotWidth = 7;
+`endif
   localparam int Banks = 8;
   localparam int BankWidth = 192;
   localparam int RowDataWidth = Banks * BankWidth;
@@ -276,6 +283,18 @@ package pac_pkg;
   localparam int CountBackpressure = 3;
   localparam int CountUpdateSlot = 4;
   localparam int CountKinds = 5;
+
+  // Total order, where the action takes no part
+  // Larger priority first, then lower rule index
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic pac_outranks(pac_match_t a, pac_match_t b);
+    logic higher;
+    logic tie_lower;
+    higher = a.rule_priority > b.rule_priority;
+    tie_lower = (a.rule_priority == b.rule_priority) && (a.rule_index < b.rule_index);
+    return a.hit && (!b.hit || higher || tie_lower);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Beats of each command on the 256-bit update port
   function automatic int unsigned pac_command_beats(pac_opcode_e opcode);

@@ -24,22 +24,9 @@ module pac_spill_table
     $error("pac_spill_table: the select tree is laid out for 64 entries");
   end
 
-  // Total order: a wins over b when a hits and b misses, or on a larger
-  // priority, or on equal priority and a lower rule index. The action takes
-  // no part in it.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic outranks(pac_match_t a, pac_match_t b);
-    logic higher;
-    logic tie_lower;
-    higher = a.rule_priority > b.rule_priority;
-    tie_lower = (a.rule_priority == b.rule_priority) && (a.rule_index < b.rule_index);
-    return a.hit && (!b.hit || higher || tie_lower);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // Keeps the lower-numbered candidate unless the other one outranks it
   function automatic pac_match_t best_of(pac_match_t lower, pac_match_t upper);
-    return outranks(upper, lower) ? upper : lower;
+    return pac_outranks(upper, lower) ? upper : lower;
   endfunction
 
   // IX0 DECODE
