@@ -413,7 +413,7 @@ The engine receives a whole command before it checks and executes it, so a bad c
      - A rule in a ``ROW_WRITE``, ``SLOT_WRITE`` or ``SPILL_WRITE`` whose tenant field differs from the header tenant, valid or not
    * - 3
      - ``REGION``
-     - ``INDEX_WRITE`` address outside both valid epoch regions of the header tenant
+     - ``INDEX_WRITE`` address outside both valid epoch regions of the header tenant, or at or above ``INDEX_DEPTH``
    * - 4
      - ``RANGE``
      - Row at or above ``BUCKET_ROWS``, slot at or above the slot count, spill entry above 63, or a valid ``INDEX_WRITE`` with length 0, length above 4 or ``pointer + length > BUCKET_ROWS``
@@ -428,13 +428,14 @@ The stream resynchronizes as follows:
 
 - A beat with ``update_tuser`` high always starts a command. If a command was in progress it is dropped with ``LENGTH``.
 - A command whose last beat lacks ``update_tlast`` is dropped with ``LENGTH``, and the beats after it are discarded up to and including the next beat with ``update_tlast``, unless a beat with ``update_tuser`` starts a command first.
-- A command with an unknown opcode is dropped at its ``update_tlast``.
-- Outside a command, beats without ``update_tuser`` are discarded with ``FRAMING``. After reset the engine is outside a command.
+- A command with an unknown opcode is taken as one beat long, so the beats after it are discarded as stray beats.
+- Outside a command, beats without ``update_tuser`` are discarded. A run of such beats sets ``FRAMING`` once. After reset the engine is outside a command.
+- A command dropped for its length or opcode gets no further checks.
 
 Update slots and ordering
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``ROW_WRITE``, ``SLOT_WRITE``, ``INDEX_WRITE`` and ``SPILL_WRITE`` each take one pipeline slot, granted at most once per ``UPDATE_GAP`` cycles (register, 2 to 64, default 8). A pending slot is granted within ``UPDATE_GAP`` cycles. Index and spill writes take effect where first passes read the index and sample the spill table, and bucket writes where passes read the bucket banks. Slots move through the pipeline in order, so a key sees the index and spill entries as written by every update slot granted before its first pass and by none granted after. A pass reads a bucket row as written by every update slot granted before that pass. Commands are executed in stream order.
+``ROW_WRITE``, ``SLOT_WRITE``, ``INDEX_WRITE`` and ``SPILL_WRITE`` each take one pipeline slot, granted at most once per ``UPDATE_GAP`` cycles (register, 2 to 64, default 8). A pending slot is granted within ``UPDATE_GAP`` cycles. The engine holds a command until its slot has passed the bucket stage, so slots come at most once every 7 cycles whatever ``UPDATE_GAP`` says. Index and spill writes take effect where first passes read the index and sample the spill table, and bucket writes where passes read the bucket banks. Slots move through the pipeline in order, so a key sees the index and spill entries as written by every update slot granted before its first pass and by none granted after. A pass reads a bucket row as written by every update slot granted before that pass. Commands are executed in stream order.
 
 ``FENCE`` and ``EPOCH_FLIP`` take no slot and do not hold the stream. They are taken in stream order once every earlier command has been granted its slot.
 
@@ -466,7 +467,7 @@ Service bound: a tenant that has a pass ready in every cycle of a window is gran
 Registers
 ---------
 
-Registers are 32 bits wide at byte addresses. Only full-word writes are accepted. The block takes one write and one read at a time, and the write address and data may arrive in either order. A write with ``wstrb`` other than 0xF, a write to a read-only register, a write that breaks a rule below, and any access to an unused address get SLVERR. A refused write changes nothing, and a refused read returns 0. A read and a write taken in the same cycle are done in either order.
+Registers are 32 bits wide at word-aligned byte addresses. Only full-word writes are accepted. Reserved bits are ignored on write and read as 0. The block takes one write and one read at a time, and the write address and data may arrive in either order. A write with ``wstrb`` other than 0xF, a write to a read-only register, a write that breaks a rule below, and any access to an unused or unaligned address get SLVERR. A refused write changes nothing, and a refused read returns 0. A read and a write taken in the same cycle are done in either order.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -599,7 +600,7 @@ Tenant T has a block at 0x100 + 0x40 x T.
 Write rules, each refused with SLVERR:
 
 - ``CONFIG``: ``WEIGHT`` of 0, or ``ENABLE`` set while the active epoch set is not valid.
-- ``BUFFER``: ``LIMIT`` outside 4 to 68, ``RESERVE`` below 4 or above ``LIMIT``, ``XOFF_LEVEL`` above 68, a sum of all reserves above 128, or a change of ``RESERVE`` while the tenant holds key buffer entries.
+- ``BUFFER``: ``LIMIT`` outside 4 to 68, ``RESERVE`` below 4 or above ``LIMIT``, ``XOFF_LEVEL`` above 68, a sum of all reserves above 128, or a change of ``RESERVE`` while the tenant holds key buffer entries. Other fields of ``BUFFER`` may change while the tenant holds entries.
 - Epoch set registers (``REGION`` and ``SELECT`` of one epoch): a write to the active set while the tenant is enabled or holds key buffer entries, or a write to the inactive set while a flip is pending.
 - ``REGION`` with ``VALID`` set: ``WIDTH`` outside 10 to 16, ``BASE`` not a multiple of ``1 << WIDTH``, a region reaching past ``INDEX_DEPTH``, or a region that overlaps any other valid set of any tenant, enabled or not, including the tenant's other set.
 - ``SELECT`` in V4: a position byte above 63.
@@ -609,7 +610,7 @@ A ``REGION`` write with ``VALID`` clear invalidates the set. A disabled tenant t
 Counters
 ~~~~~~~~
 
-Tenant T has five 48-bit counters at 0x800 + 0x40 x T + 8 x c, with the low 32 bits at offset 0 and bits 47:32 at offset 4. Reading a low word captures the high word of the same counter, and the next read of a high word returns the captured value, so a low-then-high read never tears. Counters wrap at 2^48 and are read-only.
+Tenant T has five 48-bit counters at 0x800 + 0x40 x T + 8 x c, with the low 32 bits at offset 0 and bits 47:32 at offset 4. Reading a low word captures the high word of the same counter into one shadow register shared by all counters, and a read of any high word returns the shadow, so a low-then-high read of one counter never tears. Counters and ``ERR_STATUS`` see an event two cycles after it happens. Counters wrap at 2^48 and are read-only.
 
 .. list-table::
    :header-rows: 1
