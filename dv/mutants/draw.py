@@ -36,10 +36,20 @@ OPERATORS = [
     (r"\s\|\s", " & "),
 ]
 
-CONTROL_WORDS = re.compile(
-    r"valid|ready|grant|pop|push|count|credit|pending|enable|full|empty|"
-    r"state|head|tail|alloc|free|request|retire|last|first|skip|error|"
-    r"flip|fence|generation|occupancy|budget|xoff|advance|stall")
+# Identifier parts that mark a line as datapath; every other line is control
+DATAPATH_PARTS = {
+    "data", "addr", "address", "key", "rule", "mask", "match", "tag", "row",
+    "priority", "index", "position", "result", "payload", "header", "differ",
+    "port", "proto", "level", "best", "merged", "spill", "select", "above",
+    "rank", "action", "len", "entry", "chain", "target", "ok", "room", "hit"}
+
+
+def is_datapath(code):
+    parts = set()
+    for name in re.findall(r"[A-Za-z_][A-Za-z0-9_]*", code):
+        parts.update(part.lower() for part in name.split("_"))
+    return bool(parts & DATAPATH_PARTS)
+RESET_TEST = re.compile(r"^if \(!?rst_n\)")
 
 
 def candidate_lines(path):
@@ -57,7 +67,7 @@ def candidate_lines(path):
                                         "always", "initial", ")", "(", "."
                                         )):
             continue
-        if mutate(code) is None:
+        if RESET_TEST.match(code) or mutate(code) is None:
             continue
         picked.append((number, text))
     return picked
@@ -108,7 +118,8 @@ def main():
             if (file_name, str(number)) in taken:
                 continue
             key = f"{file_name}:{number}"
-            (control if CONTROL_WORDS.search(text) else datapath).append(key)
+            code = text.split("//")[0]
+            (datapath if is_datapath(code) else control).append(key)
 
     half = args.count // 2
     drawn = [(key, "control") for key in shuf(control, half, args.seed + "c")]
