@@ -163,7 +163,7 @@ Admission
 
 Each source has a two-entry register slice, so ``key_tready`` depends only on the slice. The key at the head of a slice is admitted when its tenant has buffer budget and the source has a free reorder slot. At most one key is admitted per cycle, chosen by round robin among the sources whose head is admissible. Order between sources is free.
 
-Each tenant T has three buffer settings (register ``BUFFER``): ``LIMIT`` (4 to 68, default 24), ``RESERVE`` (4 to 68, default 4) and ``XOFF_LEVEL`` (0 to 68, default 1). The sum of all reserves is at most 128, and the rest of the 128 entries form the shared pool. With ``occ[T]`` the entries T holds:
+Each tenant T has three buffer settings (register ``BUFFER``): ``LIMIT`` (4 to 68, default 24), ``RESERVE`` (4 to 68, default 4) and ``XOFF_LEVEL`` (0 to 68, default 1). The sum of all reserves is at most 128, and the rest of the 128 entries form the shared pool. Reserves can be raised to a sum of at most 124, because every raise leaves four shared entries free. With ``occ[T]`` the entries T holds:
 
 - ``shared_used`` is the sum over all tenants of ``max(0, occ[T] - RESERVE[T])``.
 - ``budget[T] = min(LIMIT[T] - occ[T], max(0, RESERVE[T] - occ[T]) + (128 - sum(RESERVE)) - shared_used)``, and never below 0.
@@ -600,7 +600,7 @@ Tenant T has a block at 0x100 + 0x40 x T.
 Write rules, each refused with SLVERR:
 
 - ``CONFIG``: ``WEIGHT`` of 0, or ``ENABLE`` set while the active epoch set is not valid.
-- ``BUFFER``: ``LIMIT`` outside 4 to 68, ``RESERVE`` below 4 or above ``LIMIT``, ``XOFF_LEVEL`` above 68, a sum of all reserves above 128, or a change of ``RESERVE`` while the tenant holds key buffer entries. Other fields of ``BUFFER`` may change while the tenant holds entries.
+- ``BUFFER``: ``LIMIT`` outside 4 to 68, ``RESERVE`` below 4 or above ``LIMIT``, ``XOFF_LEVEL`` above 68, a sum of all reserves above 128, a change of ``RESERVE`` while the tenant holds key buffer entries, or a raise of ``RESERVE`` larger than the free shared entries in the cycle of the write (``128 - sum(RESERVE) - shared_used``) minus 4. The margin covers the keys admitted around the write, which can still take shared entries before the smaller pool applies. Other fields of ``BUFFER`` may change while the tenant holds entries.
 - Epoch set registers (``REGION`` and ``SELECT`` of one epoch): a write to the active set while the tenant is enabled or holds key buffer entries, or a write to the inactive set while a flip is pending.
 - ``REGION`` with ``VALID`` set: ``WIDTH`` outside 10 to 16, ``BASE`` not a multiple of ``1 << WIDTH``, a region reaching past ``INDEX_DEPTH``, or a region that overlaps any other valid set of any tenant, enabled or not, including the tenant's other set.
 - ``SELECT`` in V4: a position byte above 63.

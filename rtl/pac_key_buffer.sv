@@ -16,7 +16,8 @@ module pac_key_buffer
     input  logic                              sched_grant_generation_sc0,
     output pac_pass_t                         kb_ks_pass_ks0,
     input  pac_complete_t                     bm_complete_rb0,
-    output logic            [    Tenants-1:0] kb_regs_empty
+    output logic            [    Tenants-1:0] kb_regs_empty,
+    output logic            [BudgetWidth-1:0] kb_regs_shared_free
 );
 
   localparam int Lists = 2 * Tenants;  // wait lists, then ready lists
@@ -393,6 +394,19 @@ module pac_key_buffer
       kb_ig_budget_ok <= budget_ok_next;
       key_xoff        <= xoff_next;
       kb_regs_empty   <= empty_next;
+    end
+  end
+
+  // FREE SHARED ENTRIES
+  // The register block checks a raised reserve against this count. It lags the
+  // admissions by a cycle, which the register block allows for.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kb_regs_shared_free <= BudgetWidth'(Entries - Tenants * DefaultReserve);
+    end else if (shared_free > room_t'(0)) begin
+      kb_regs_shared_free <= BudgetWidth'(shared_free);
+    end else begin
+      kb_regs_shared_free <= '0;
     end
   end
 

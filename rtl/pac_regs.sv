@@ -34,6 +34,7 @@ module pac_regs
     input  logic            [        Tenants-1:0]      sched_regs_fence_done,
     input  logic            [        Tenants-1:0]      sched_regs_flip_done,
     input  logic            [        Tenants-1:0]      kb_regs_empty,
+    input  logic            [    BudgetWidth-1:0]      kb_regs_shared_free,
     input  logic            [        Tenants-1:0]      key_xoff,
     input  pac_pass_kind_e                             sched_grant_kind_sc0,
     input  logic            [    TenantWidth-1:0]      sched_grant_tenant_sc0,
@@ -60,6 +61,7 @@ module pac_regs
   localparam int ErrorCountWidth = 32;
   localparam int ReserveSumWidth = 11;
   localparam int XoffLevelMax = 68;
+  localparam int ReserveRaiseMargin = 4;  // shared entries a raised reserve leaves free
   localparam logic [7:0] SelectSpareMask = 8'(16'h00FF << SelectPositionWidth);
   localparam logic [ReserveSumWidth-1:0] ReserveSumReset = ReserveSumWidth'(Tenants * DefaultReserve);
   localparam logic [7:0] IdVersion = 8'h01;
@@ -245,6 +247,8 @@ module pac_regs
   logic         [ IndexAddrWidth-1:0]      write_mask_wr0;
   logic         [        Tenants-1:0][1:0] overlap_wr0;
   logic         [ReserveSumWidth-1:0]      reserve_sum_wr0;
+  logic         [    BudgetWidth-1:0]      reserve_now_wr0;
+  logic         [    BudgetWidth-1:0]      reserve_raise_wr0;
   logic                                    writable_wr0;
   logic                                    field_error_wr0;
 
@@ -257,6 +261,9 @@ module pac_regs
   assign reserve_sum_wr0 = reserve_sum_q
       - ReserveSumWidth'(regs_tenant_cfg[write_address_q.tenant].reserve)
       + ReserveSumWidth'(write_buffer.reserve);
+  assign reserve_now_wr0 = regs_tenant_cfg[write_address_q.tenant].reserve;
+  assign reserve_raise_wr0 = (write_buffer.reserve > reserve_now_wr0)
+      ? write_buffer.reserve - reserve_now_wr0 : '0;
 
   always_comb begin
     for (int tenant = 0; tenant < Tenants; tenant++) begin
@@ -316,10 +323,12 @@ module pac_regs
   logic                            write_static_error_wr1;
   logic [        Tenants-1:0][1:0] overlap_wr1;
   logic [ReserveSumWidth-1:0]      reserve_sum_wr1;
+  logic [    BudgetWidth-1:0]      reserve_raise_wr1;
   logic [    TenantWidth-1:0]      write_tenant_wr1;
   logic                            active_epoch_wr1;
   logic                            active_set_error_wr1;
   logic                            reserve_busy_error_wr1;
+  logic                            reserve_short_error_wr1;
   logic                            epoch_busy_error_wr1;
   logic                            write_error_wr1;
   logic                            commit_wr1;
@@ -337,6 +346,7 @@ module pac_regs
       write_static_error_wr1 <= write_strobe_q != '1 || !writable_wr0 || field_error_wr0;
       overlap_wr1 <= (write_address_q.name == RegRegion && write_region.valid) ? overlap_wr0 : '0;
       reserve_sum_wr1 <= reserve_sum_wr0;
+      reserve_raise_wr1 <= reserve_raise_wr0;
     end
   end
 
@@ -350,6 +360,12 @@ module pac_regs
     reserve_busy_error_wr1 = write_address_q.name == RegBuffer
         && write_buffer.reserve != regs_tenant_cfg[write_tenant_wr1].reserve
         && !kb_regs_empty[write_tenant_wr1];
+    // A raise must leave room for keys that take a shared entry before the key buffer
+    // uses the smaller pool. One key a cycle can, from the cycle before the commit,
+    // which the free count misses, to the second cycle after it, when the budget flags
+    // still come from the old pool.
+    reserve_short_error_wr1 = write_address_q.name == RegBuffer && reserve_raise_wr1 != '0
+        && int'(reserve_raise_wr1) + ReserveRaiseMargin > int'(kb_regs_shared_free);
     epoch_busy_error_wr1 = 1'b0;
     if (write_address_q.name inside {RegRegion, RegSelect}) begin
       if (write_address_q.epoch == active_epoch_wr1) begin
@@ -362,7 +378,8 @@ module pac_regs
   end
 
   assign write_error_wr1 = write_static_error_wr1 || active_set_error_wr1
-      || reserve_busy_error_wr1 || epoch_busy_error_wr1 || overlap_wr1 != '0;
+      || reserve_busy_error_wr1 || reserve_short_error_wr1 || epoch_busy_error_wr1
+      || overlap_wr1 != '0;
   assign commit_wr1 = write_valid_wr1 && !write_error_wr1;
 
   // WRITE RESPONSE

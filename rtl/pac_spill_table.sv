@@ -18,9 +18,9 @@ module pac_spill_table
   localparam int Level2 = Level1 / 2;
   localparam int Level3 = Level2 / 2;
   localparam int Level4 = Level3 / 2;
-  localparam int Level5 = Level4 / 2;
+  localparam int MatchWidth = $bits(pac_match_t);
 
-  if (Level5 != 2) begin : g_tree_check
+  if (Level4 != 4) begin : g_tree_check
     $error("pac_spill_table: the select tree is laid out for 64 entries");
   end
 
@@ -156,12 +156,11 @@ module pac_spill_table
     end
   end
 
-  // BK1 STAGE, LEVELS TWO AND THREE
+  // BK1 STAGE, LEVEL TWO
   logic                        sample_bk1;
   logic       [EntryWidth-1:0] entry_bk1;
   pac_match_t [    Level1-1:0] level1_bk1;
   pac_match_t [    Level2-1:0] level2_bk1;
-  pac_match_t [    Level3-1:0] level3_bk1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -182,16 +181,13 @@ module pac_spill_table
     for (int i = 0; i < Level2; i++) begin
       level2_bk1[i] = best_of(level1_bk1[2*i], level1_bk1[2*i+1]);
     end
-    for (int i = 0; i < Level3; i++) begin
-      level3_bk1[i] = best_of(level2_bk1[2*i], level2_bk1[2*i+1]);
-    end
   end
 
-  // CM0 STAGE, LEVEL FOUR
+  // CM0 STAGE, LEVEL THREE
   logic                        sample_cm0;
   logic       [EntryWidth-1:0] entry_cm0;
+  pac_match_t [    Level2-1:0] level2_cm0;
   pac_match_t [    Level3-1:0] level3_cm0;
-  pac_match_t [    Level4-1:0] level4_cm0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -204,21 +200,21 @@ module pac_spill_table
   always_ff @(posedge clk) begin
     if (sample_bk1) begin
       entry_cm0  <= entry_bk1;
-      level3_cm0 <= level3_bk1;
+      level2_cm0 <= level2_bk1;
     end
   end
 
   always_comb begin
-    for (int i = 0; i < Level4; i++) begin
-      level4_cm0[i] = best_of(level3_cm0[2*i], level3_cm0[2*i+1]);
+    for (int i = 0; i < Level3; i++) begin
+      level3_cm0[i] = best_of(level2_cm0[2*i], level2_cm0[2*i+1]);
     end
   end
 
-  // CM1 STAGE, LEVEL FIVE
+  // CM1 STAGE, LEVEL FOUR
   logic                        sample_cm1;
   logic       [EntryWidth-1:0] entry_cm1;
+  pac_match_t [    Level3-1:0] level3_cm1;
   pac_match_t [    Level4-1:0] level4_cm1;
-  pac_match_t [    Level5-1:0] level5_cm1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -231,20 +227,25 @@ module pac_spill_table
   always_ff @(posedge clk) begin
     if (sample_cm0) begin
       entry_cm1  <= entry_cm0;
-      level4_cm1 <= level4_cm0;
+      level3_cm1 <= level3_cm0;
     end
   end
 
   always_comb begin
-    for (int i = 0; i < Level5; i++) begin
-      level5_cm1[i] = best_of(level4_cm1[2*i], level4_cm1[2*i+1]);
+    for (int i = 0; i < Level4; i++) begin
+      level4_cm1[i] = best_of(level3_cm1[2*i], level3_cm1[2*i+1]);
     end
   end
 
-  // CM2 STAGE, LAST LEVEL
+  // CM2 STAGE, LAST FOUR CANDIDATES
+  // The last two levels are merged. All six pairs are compared at once and the
+  // winner drives a one-hot select, which has the depth of one level. Ties go to
+  // the lower candidate as in the 2:1 levels. Without a hit nobody wins and the
+  // result is all zeros, so that a miss can travel in a context.
   logic                        sample_cm2;
   logic       [EntryWidth-1:0] entry_cm2;
-  pac_match_t [    Level5-1:0] level5_cm2;
+  pac_match_t [    Level4-1:0] level4_cm2;
+  logic       [    Level4-1:0] winner_cm2;
   pac_match_t                  best_cm2;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -258,15 +259,27 @@ module pac_spill_table
   always_ff @(posedge clk) begin
     if (sample_cm1) begin
       entry_cm2  <= entry_cm1;
-      level5_cm2 <= level5_cm1;
+      level4_cm2 <= level4_cm1;
     end
   end
 
-  // A miss leaves the table as all zeros so that it can travel in a context
   always_comb begin
-    best_cm2 = best_of(level5_cm2[0], level5_cm2[1]);
-    if (!best_cm2.hit) begin
-      best_cm2 = '0;
+    for (int i = 0; i < Level4; i++) begin
+      winner_cm2[i] = level4_cm2[i].hit;
+      for (int j = 0; j < Level4; j++) begin
+        if (j < i) begin
+          winner_cm2[i] = winner_cm2[i] && pac_outranks(level4_cm2[i], level4_cm2[j]);
+        end else if (j > i) begin
+          winner_cm2[i] = winner_cm2[i] && !pac_outranks(level4_cm2[j], level4_cm2[i]);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    best_cm2 = '0;
+    for (int i = 0; i < Level4; i++) begin
+      best_cm2 = best_cm2 | (level4_cm2[i] & {MatchWidth{winner_cm2[i]}});
     end
   end
 

@@ -73,6 +73,7 @@ module pac_top
   logic            [Sources-1:0][RobSlotWidth-1:0] rob_ig_tail;
   logic            [Tenants-1:0]         ig_regs_stall;
   logic            [Tenants-1:0]         kb_regs_empty;
+  logic            [BudgetWidth-1:0]     kb_regs_shared_free;
 
   // SCHEDULER
   logic            [Tenants-1:0]         kb_sched_ready_nonempty;
@@ -140,7 +141,8 @@ module pac_top
     .sched_grant_generation_sc0(sched_grant_generation_sc0),
     .kb_ks_pass_ks0            (kb_ks_pass_ks0),
     .bm_complete_rb0           (bm_complete_rb0),
-    .kb_regs_empty             (kb_regs_empty)
+    .kb_regs_empty             (kb_regs_empty),
+    .kb_regs_shared_free       (kb_regs_shared_free)
   );
 
   // PASS SCHEDULER
@@ -292,6 +294,7 @@ module pac_top
     .sched_regs_fence_done     (sched_regs_fence_done),
     .sched_regs_flip_done      (sched_regs_flip_done),
     .kb_regs_empty             (kb_regs_empty),
+    .kb_regs_shared_free       (kb_regs_shared_free),
     .key_xoff                  (key_xoff),
     .sched_grant_kind_sc0      (sched_grant_kind_sc0),
     .sched_grant_tenant_sc0    (sched_grant_tenant_sc0),

@@ -22,11 +22,17 @@ if [[ ${1:-} == --one ]]; then
   for item in dv tools Makefile; do
     ln -s "$root/$item" "$copy/$item"
   done
+  # A line that moved is found again by its text, if that text is unique.
   current=$(sed -n "${line}p" "$copy/$file")
   trimmed=$(printf '%s' "$current" | sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//')
   if [[ $trimmed != "$old" ]]; then
-    echo "$id gone"
-    exit 0
+    matches=$(awk -v old="$old" '{ text = $0; gsub(/^[ \t]+|[ \t]+$/, "", text) } text == old { print NR }' "$copy/$file")
+    if [[ $(printf '%s\n' "$matches" | grep -c .) != 1 ]]; then
+      echo "$id gone"
+      exit 0
+    fi
+    line=$matches
+    current=$(sed -n "${line}p" "$copy/$file")
   fi
   indent=${current%%[![:space:]]*}
   python3 - "$copy/$file" "$line" "$indent$new" <<'PY'

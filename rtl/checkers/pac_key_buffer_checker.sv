@@ -15,6 +15,7 @@ module pac_key_buffer_checker
     input pac_pass_t                                          kb_ks_pass_ks0,
     input pac_complete_t                                      bm_complete_rb0,
     input logic            [    Tenants-1:0]                  kb_regs_empty,
+    input logic            [BudgetWidth-1:0]                  kb_regs_shared_free,
     input logic            [TenantWidth-1:0]                  push_tenant_ig1,
     input logic            [ EntryWidth-1:0]                  alloc_entry_ig1,
     input logic            [   EntryWidth:0]                  fresh_q,
@@ -222,9 +223,19 @@ module pac_key_buffer_checker
   assert property (SumWidth'(shared_used_q) == shared_expected)
   else $error("shared usage %0d, expected %0d", shared_used_q, shared_expected);
 
+  a_pool_backed :
+  assert property (shared_used_signed <= pool_q)
+  else $error("shared usage %0d above the pool of %0d", shared_used_q, pool_q);
+
   a_reserve_backed :
-  assert property (shared_used_signed <= pool_q |-> SumWidth'(free_entries) >= reserve_outstanding)
+  assert property (SumWidth'(free_entries) >= reserve_outstanding)
   else $error("%0d free entries for %0d reserved", free_entries, reserve_outstanding);
+
+  a_shared_free_reported :
+  assert property (##1 kb_regs_shared_free == $past(
+      shared_used_signed < pool_q ? BudgetWidth'(pool_q - shared_used_signed) : '0
+  ))
+  else $error("%0d free shared entries reported", kb_regs_shared_free);
 
   for (genvar tenant = 0; tenant < Tenants; tenant++) begin : g_tenant
     a_wait_count :
@@ -258,8 +269,7 @@ module pac_key_buffer_checker
 
     a_reserve_granted :
     assert property (active_prev && occupancy_q[tenant] < reserve_prev[tenant]
-        && occupancy_q[tenant] < limit_prev[tenant] && shared_used_signed <= pool_prev
-        |-> kb_ig_budget_ok[tenant])
+        && occupancy_q[tenant] < limit_prev[tenant] |-> kb_ig_budget_ok[tenant])
     else $error("tenant %0d below its reserve without budget", tenant);
 
     // Shared usage is kept incrementally, so a reserve may change only while the

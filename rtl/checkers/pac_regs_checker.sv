@@ -32,7 +32,8 @@ module pac_regs_checker
     input logic            [        ErrBits-1:0]      err_set,
     input logic            [               10:0]      reserve_sum_q,
     input logic                                       aw_held_q,
-    input logic                                       w_held_q
+    input logic                                       w_held_q,
+    input logic                                       commit_wr1
 );
 
   default clocking @(posedge clk);
@@ -127,6 +128,12 @@ module pac_regs_checker
   a_sets_disjoint :
   assert property (sets_disjoint)
   else $error("two valid epoch sets overlap");
+
+  // The free shared count seen by a RESERVE check must include the pool of the
+  // write before, which reaches the count three cycles after its commit.
+  a_commits_apart :
+  assert property (commit_wr1 |=> !commit_wr1 ##1 !commit_wr1)
+  else $error("two writes committed within three cycles");
 
   // ERRORS
   a_error_kept :

@@ -4,7 +4,9 @@
 /* verilator lint_off UNUSEDSIGNAL */
 module pac_spill_table_checker
   import pac_pkg::*;
-(
+#(
+    parameter int Finalists = SpillEntries / 16
+) (
     input logic                           clk,
     input logic                           rst_n,
     input pac_pass_t                      ks_pass_ix0,
@@ -16,7 +18,9 @@ module pac_spill_table_checker
     input logic                           sample_bk0,
     input logic        [SpillEntries-1:0] match_bk0,
     input logic        [SpillEntries-1:0] entry_valid,
-    input logic                           write_ix0
+    input logic                           write_ix0,
+    input logic                           sample_cm2,
+    input logic        [   Finalists-1:0] winner_cm2
 );
 
   localparam int BestOfDepth = SpillLatency - Ix0ToBk0;
@@ -53,6 +57,9 @@ module pac_spill_table_checker
   assert property (sample_bk0 |-> ##BestOfDepth(spill_bm_match_rs0.hit == $past(
       |match_bk0, BestOfDepth
   )));
+
+  a_one_winner :
+  assert property (sample_cm2 |-> $onehot0(winner_cm2));
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */

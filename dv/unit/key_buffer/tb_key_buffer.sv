@@ -16,6 +16,8 @@ module tb_key_buffer;
   localparam int TdataChunks = (KeyTdataWidth + 31) / 32;
   localparam int ContextChunks = ($bits(pac_context_t) + 31) / 32;
   localparam int ResultChunks = ($bits(pac_result_t) + 31) / 32;
+  localparam int ReserveRaiseMargin = 4;  // free shared entries a raise must leave
+  localparam int WriteSpacing = 4;  // cycles between two register writes at the least
 
   // DUT SIGNALS
   logic                                                 clk;
@@ -34,6 +36,7 @@ module tb_key_buffer;
   logic            [    Sources-1:0][ RobSlotWidth-1:0] rob_ig_tail;
   logic            [    Tenants-1:0]                    ig_regs_stall;
   logic            [    Tenants-1:0]                    kb_regs_empty;
+  logic            [BudgetWidth-1:0]                    kb_regs_shared_free;
   logic            [    Tenants-1:0]                    kb_sched_ready_nonempty;
   logic            [    Tenants-1:0]                    kb_sched_wait_nonempty;
   pac_pass_kind_e                                       sched_grant_kind_sc0;
@@ -73,7 +76,8 @@ module tb_key_buffer;
       .sched_grant_generation_sc0(sched_grant_generation_sc0),
       .kb_ks_pass_ks0            (kb_ks_pass_ks0),
       .bm_complete_rb0           (bm_complete_rb0),
-      .kb_regs_empty             (kb_regs_empty)
+      .kb_regs_empty             (kb_regs_empty),
+      .kb_regs_shared_free       (kb_regs_shared_free)
   );
 
   // CLOCK
@@ -116,6 +120,9 @@ module tb_key_buffer;
   int pipe_complete_percent;
   int max_passes;
   int config_write_percent;
+  logic [Tenants-1:0] config_tenants;
+  int reserve_change_percent;
+  int edge_raise_percent;
 
   // REFERENCE STATE
   pac_key_t accepted[Sources][$];
@@ -135,6 +142,8 @@ module tb_key_buffer;
   pac_tenant_cfg_t [Tenants-1:0] cfg_target;  // written by the phases, driven at the next cycle
   pac_tenant_cfg_t [Tenants-1:0] cfg_delay1;
   pac_tenant_cfg_t [Tenants-1:0] cfg_delay2;
+  int shared_free_seen;  // as the register block sees it in the commit cycle
+  int cycles_since_write;
   logic [TagWidth-1:0] next_tag;
 
   // Events driven in this cycle
@@ -165,8 +174,8 @@ module tb_key_buffer;
   longint cover_limit_below_occupancy;
   longint cover_buffer_full;
   longint cover_reset_with_keys;
-  longint cover_shared_overcommitted;
-  longint cover_reserve_unbacked;
+  longint cover_raise_refused;
+  longint cover_raise_pool_in_use;
   longint cover_update_marker;
 
   // CHECK REPORTING
@@ -307,6 +316,8 @@ module tb_key_buffer;
     last_winner        = Sources - 1;
     allocations        = 0;
     cycles_since_reset = 0;
+    shared_free_seen   = Entries - Tenants * int'(DefaultReserve);
+    cycles_since_write = WriteSpacing;
   endtask
 
   // DRIVE: INPUTS OF ONE CYCLE
@@ -329,22 +340,39 @@ module tb_key_buffer;
     int reserve;
     int level;
     int reserves;
+    int raise;
     regs_tenant_cfg = cfg_target;
-    if ($urandom_range(99) >= config_write_percent) begin
+    cycles_since_write++;
+    if (cycles_since_write < WriteSpacing || $urandom_range(99) >= config_write_percent) begin
       return;
     end
     // The register block applies a whole BUFFER write or nothing.
-    tenant = $urandom_range(Tenants - 1, 0);
+    tenant = pick_tenant(config_tenants);
     limit = $urandom_range(LimitMax, LimitMin);
-    reserve = ($urandom_range(3, 0) == 0) ? $urandom_range(limit, ReserveMin) :
+    reserve = ($urandom_range(99) < reserve_change_percent) ? $urandom_range(limit, ReserveMin) :
         int'(regs_tenant_cfg[tenant].reserve);
     level = $urandom_range(LimitMax, 0);
+    if (shared_free_seen >= ReserveRaiseMargin && $urandom_range(99) < edge_raise_percent) begin
+      // a raise that takes all the room left, or one entry more
+      limit = LimitMax;
+      reserve = int'(regs_tenant_cfg[tenant].reserve) + shared_free_seen - ReserveRaiseMargin
+          + $urandom_range(1, 0);
+    end
     reserves = reserve_total(regs_tenant_cfg) - int'(regs_tenant_cfg[tenant].reserve) + reserve;
+    raise = reserve - int'(regs_tenant_cfg[tenant].reserve);
+    cycles_since_write = 0;
     if (reserve > limit || reserves > Entries) begin
       return;
     end
     if (reserve != int'(regs_tenant_cfg[tenant].reserve) && !kb_regs_empty[tenant]) begin
       return;
+    end
+    if (raise > 0 && raise + ReserveRaiseMargin > shared_free_seen) begin
+      cover_raise_refused++;
+      return;
+    end
+    if (raise > 0 && shared_free_seen < Entries - reserve_total(regs_tenant_cfg)) begin
+      cover_raise_pool_in_use++;
     end
     cfg_target[tenant].limit      = BudgetWidth'(limit);
     cfg_target[tenant].reserve    = BudgetWidth'(reserve);
@@ -466,9 +494,21 @@ module tb_key_buffer;
     bit                            expect_xoff;
     int                            shared;
     int                            pool;
+    int                            shared_free;
     cfg    = cfg_delay2;
     shared = shared_used(occupancy, cfg);
     pool   = Entries - reserve_total(cfg);
+    shared_free = pool - shared_used(occupancy_prev, cfg);
+    if (shared_free < 0) begin
+      shared_free = 0;
+    end
+    if (int'(kb_regs_shared_free) != shared_free) begin
+      fail($sformatf(
+           "%0d free shared entries reported, expected %0d", kb_regs_shared_free, shared_free));
+    end
+    if (shared > pool) begin
+      fail($sformatf("shared usage %0d above the pool of %0d", shared, pool));
+    end
     for (int tenant = 0; tenant < Tenants; tenant++) begin
       expect_ok = cycles_since_reset > 0 && budget(tenant, occupancy, cfg) > 0;
       expect_xoff = cycles_since_reset > 0 &&
@@ -511,7 +551,7 @@ module tb_key_buffer;
              ));
       end
       // Guaranteed entries, stated on their own
-      if (cycles_since_reset > 0 && shared <= pool && occupancy[tenant] < int'(cfg[tenant].reserve)
+      if (cycles_since_reset > 0 && occupancy[tenant] < int'(cfg[tenant].reserve)
           && occupancy[tenant] < int'(cfg[tenant].limit) && !kb_ig_budget_ok[tenant]) begin
         fail($sformatf(
              "tenant %0d below its reserve (%0d of %0d) without budget",
@@ -520,19 +560,9 @@ module tb_key_buffer;
              cfg[tenant].reserve
              ));
       end
-      // A reserve raised while the shared pool is in use can leave the pool
-      // overcommitted. The budget rule then gives no entry even below the
-      // reserve, which is counted here and not treated as an error.
-      if (cycles_since_reset > 0 && shared > pool && occupancy[tenant] < int'(cfg[tenant].reserve)
-          && occupancy[tenant] < int'(cfg[tenant].limit) && !kb_ig_budget_ok[tenant]) begin
-        cover_reserve_unbacked++;
-      end
       if (occupancy[tenant] > int'(cfg[tenant].limit)) begin
         cover_limit_below_occupancy++;
       end
-    end
-    if (shared > pool) begin
-      cover_shared_overcommitted++;
     end
     if (total_held() > Entries) begin
       fail($sformatf("%0d keys held in %0d entries", total_held(), Entries));
@@ -805,6 +835,7 @@ module tb_key_buffer;
     end
     cfg_delay2 = cfg_delay1;
     cfg_delay1 = regs_tenant_cfg;
+    shared_free_seen = int'(kb_regs_shared_free);
   endtask
 
   // PHASES
@@ -814,15 +845,18 @@ module tb_key_buffer;
       source_tenants[source] = '1;
       rob_capacity[source]   = RobSlots;
     end
-    sched_idle_percent    = 10;
-    sched_update_percent  = 5;
-    sched_next_percent    = 80;
-    sched_tenants         = '1;
-    pipe_in_order         = 1'b1;
-    pipe_min_latency      = PipeLatency;
-    pipe_complete_percent = 100;
-    max_passes            = MaxChain;
-    config_write_percent  = 0;
+    sched_idle_percent     = 10;
+    sched_update_percent   = 5;
+    sched_next_percent     = 80;
+    sched_tenants          = '1;
+    pipe_in_order          = 1'b1;
+    pipe_min_latency       = PipeLatency;
+    pipe_complete_percent  = 100;
+    max_passes             = MaxChain;
+    config_write_percent   = 0;
+    config_tenants         = '1;
+    reserve_change_percent = 25;
+    edge_raise_percent     = 0;
   endtask
 
   task automatic run(input string name, input int cycles);
@@ -935,6 +969,28 @@ module tb_key_buffer;
     run("guarantee", 1000);
     drain();
 
+    // Idle tenants raise and cut their reserves while the flooding tenants use the pool
+    cfg_target = default_cfg();
+    set_defaults();
+    cfg_target[0].limit    = BudgetWidth'(LimitMax);
+    cfg_target[1].limit    = BudgetWidth'(LimitMax);
+    source_tenants[0]      = 16'h0001;
+    source_tenants[1]      = 16'h0002;
+    source_tenants[2]      = 16'h00fc;
+    source_tenants[3]      = 16'h00fc;
+    config_tenants         = 16'hff00;
+    config_write_percent   = 30;
+    reserve_change_percent = 80;
+    edge_raise_percent     = 40;
+    for (int round = 0; round < 12; round++) begin
+      source_rate[0] = (round % 3 == 0) ? 90 : 30 * (round % 3);
+      source_rate[1] = source_rate[0];
+      sched_tenants  = (round % 2 == 0) ? 16'hfffc : '1;
+      run("raise", 600);
+    end
+    drain();
+    cfg_target = default_cfg();
+
     // Every tenant at the top limit and a slow scheduler keep the buffer full
     for (int tenant = 0; tenant < Tenants; tenant++) begin
       cfg_target[tenant].limit = BudgetWidth'(LimitMax);
@@ -997,8 +1053,8 @@ module tb_key_buffer;
     require("buffer full", cover_buffer_full);
     require("reset with keys held", cover_reset_with_keys);
     require("update marker", cover_update_marker);
-    $display("  %s: %0d", "shared pool overcommitted", cover_shared_overcommitted);
-    $display("  %s: %0d", "below reserve without budget", cover_reserve_unbacked);
+    require("reserve raise refused for shared room", cover_raise_refused);
+    require("reserve raised with the pool in use", cover_raise_pool_in_use);
     $display("%0d keys accepted, %0d done, %0d passes, %0d cycles", keys_accepted, keys_done,
              passes_seen, cycle);
 

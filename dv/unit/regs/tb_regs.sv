@@ -15,6 +15,7 @@ module tb_regs;
   localparam int CounterBase = 'h800;
   localparam int Stride = 'h40;
   localparam logic [63:0] CountWrap = 64'h0000_FFFF_FFFF_FFFF;
+  localparam int ReserveRaiseMargin = 4;
 
   // CLOCK
   logic clk;
@@ -53,6 +54,7 @@ module tb_regs;
   logic            [        Tenants-1:0]      sched_regs_fence_done;
   logic            [        Tenants-1:0]      sched_regs_flip_done;
   logic            [        Tenants-1:0]      kb_regs_empty;
+  logic            [    BudgetWidth-1:0]      kb_regs_shared_free;
   logic            [        Tenants-1:0]      key_xoff;
   pac_pass_kind_e                             sched_grant_kind_sc0;
   logic            [    TenantWidth-1:0]      sched_grant_tenant_sc0;
@@ -95,6 +97,7 @@ module tb_regs;
       .sched_regs_fence_done   (sched_regs_fence_done),
       .sched_regs_flip_done    (sched_regs_flip_done),
       .kb_regs_empty           (kb_regs_empty),
+      .kb_regs_shared_free     (kb_regs_shared_free),
       .key_xoff                (key_xoff),
       .sched_grant_kind_sc0    (sched_grant_kind_sc0),
       .sched_grant_tenant_sc0  (sched_grant_tenant_sc0),
@@ -156,6 +159,8 @@ module tb_regs;
   } kind_e;
 
   int unsigned writes_taken[Kinds];
+  int unsigned raises_short;  // refused for want of free shared entries only
+  int unsigned raises_at_margin;  // taken with exactly the margin left
 
   function automatic kind_e register_kind(int address);
     int offset;
@@ -267,6 +272,15 @@ module tb_regs;
         if (limit < 4 || limit > 68 || reserve < 4 || reserve > limit || level > 68) return Slverr;
         if (total > 128) return Slverr;
         if (reserve != m_reserve[tenant] && !kb_regs_empty[tenant]) return Slverr;
+        if (reserve > m_reserve[tenant]) begin
+          if (reserve - m_reserve[tenant] + ReserveRaiseMargin > int'(kb_regs_shared_free)) begin
+            raises_short++;
+            return Slverr;
+          end
+          if (reserve - m_reserve[tenant] + ReserveRaiseMargin == int'(kb_regs_shared_free)) begin
+            raises_at_margin++;
+          end
+        end
         m_limit[tenant] = limit;
         m_reserve[tenant] = reserve;
         m_xoff_level[tenant] = level;
@@ -394,6 +408,7 @@ module tb_regs;
     StepWrite,
     StepRead,
     StepEmpty,
+    StepSharedFree,
     StepFlipPending,
     StepUpdateError,
     StepLookupError,
@@ -740,6 +755,7 @@ module tb_regs;
       sched_regs_fence_pending[t] = chance(20);
     end
     key_xoff = Tenants'($urandom());
+    kb_regs_shared_free = BudgetWidth'($urandom_range(Entries - Tenants * ReserveMin, 0));
   endtask
 
   // A value that passes the field rules more often than random data.
@@ -823,6 +839,7 @@ module tb_regs;
         if (!events_driving) check_outputs();
       end
       StepEmpty: kb_regs_empty[step.address] = step.data[0];
+      StepSharedFree: kb_regs_shared_free = step.data[BudgetWidth-1:0];
       StepFlipPending: sched_regs_flip_pending[step.address] = step.data[0];
       StepUpdateError, StepLookupError, StepRecirculate: begin
         // one pulse, then the status, both counts and the interrupt settle
@@ -924,6 +941,19 @@ module tb_regs;
     add_step(StepEmpty, t, 1);
     add_write(TenantBase + t * Stride + 4, 32'h0001_0720);
     add_read(TenantBase + t * Stride + 4);
+
+    // a raise must leave the margin of free shared entries, a cut never has to
+    add_write(TenantBase + other * Stride + 4, 32'h0001_0420);
+    add_write(TenantBase + t * Stride + 4, 32'h0001_0420);
+    add_step(StepSharedFree, 0, 10);
+    add_write(TenantBase + t * Stride + 4, 32'h0001_0B20);
+    add_write(TenantBase + t * Stride + 4, 32'h0001_0A20);
+    add_step(StepSharedFree, 0, 0);
+    add_write(TenantBase + t * Stride + 4, 32'h0001_0620);
+    add_write(TenantBase + t * Stride + 4, 32'h0001_0720);
+    add_write(TenantBase + t * Stride + 4, 32'h0002_0630);
+    add_read(TenantBase + t * Stride + 4);
+    add_step(StepSharedFree, 0, Entries - Tenants * ReserveMin);
 
     // epoch sets: active while enabled, inactive while flipping
     add_write(TenantBase + t * Stride + 'h14, 32'h0102_0304);
@@ -1260,6 +1290,7 @@ module tb_regs;
     s_axil_araddr = '0;
     s_axil_rready = 1'b0;
     kb_regs_empty = '1;
+    kb_regs_shared_free = BudgetWidth'(Entries - Tenants * ReserveMin);
     sched_regs_flip_pending = '0;
     sched_regs_fence_pending = '0;
     key_xoff = '0;
@@ -1305,6 +1336,11 @@ module tb_regs;
       end
     end
     if (writes_taken[KindOther] != 0) report_error("a write to a read-only register was taken");
+    $display("  reserve raises refused for shared room: %0d, taken at the margin: %0d",
+             raises_short, raises_at_margin);
+    if (raises_short == 0 || raises_at_margin == 0) begin
+      report_error("reserve raises against the shared room not covered");
+    end
     if (errors != 0) $fatal(1, "TEST FAILED tb_regs: %0d errors", errors);
     $display("TEST PASSED tb_regs");
     $finish;
