@@ -1,0 +1,66 @@
+# Synthesis of pac_top at the slow ASAP7 corner, with the bucket, index and
+# key-buffer arrays mapped to the platform's fakeram and fakeregfile macros.
+# Arguments: file list, output folder, then NAME=VALUE top parameters.
+set file_list [lindex $argv 0]
+set out [lindex $argv 1]
+set parameters [lrange $argv 2 end]
+set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+file mkdir $out
+
+# LIBRARIES
+# The first library sets the time unit (ps), so the macros come last.
+foreach name {
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+  fakeram7_2048x39.lib
+  fakeram7_256x256.lib
+  fakeregfile_128x64.lib
+} {
+  read_liberty $lib_dir/$name
+}
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+set_design_rules -same_polarity
+set_thread_count $::env(SYNTH_THREADS)
+
+# DESIGN
+set sources {}
+set defines {}
+set reader [open $file_list]
+foreach word [split [read $reader]] {
+  if {$word eq ""} continue
+  if {[string match +define+* $word]} {
+    lappend defines -define [string range $word 8 end]
+  } elseif {$word eq "-f"} {
+    set nested 1
+  } elseif {[info exists nested]} {
+    unset nested
+    set inner [open $word]
+    foreach file [split [read $inner]] {
+      if {$file ne ""} { lappend sources $file }
+    }
+    close $inner
+  } else {
+    lappend sources $word
+  }
+}
+close $reader
+set parameter_options {}
+foreach pair $parameters {
+  lappend parameter_options -parameter $pair
+}
+read_rtl -top pac_top {*}$defines {*}$parameter_options {*}$sources
+read_sdc syn/pac_top.sdc
+
+# BUILD AND REPORTS
+synthesize
+write_netlist $out/pac_top.v
+report_results > $out/results.txt
+report_cell_usage > $out/cells.txt
+report_estimate -path_count 4 > $out/estimate.txt
+report_checks -path_count 20 -group_path_count 20 > $out/checks.txt
+report_checks -path_count 100000 -format end > $out/endpoints.txt
+report_wns > $out/wns.txt
+report_tns > $out/tns.txt
