@@ -25,7 +25,7 @@ export TEST_LIST KNOWN_FAILING TEST_BUILD_DIR TEST_JOBS TEST_TIMEOUT
 LINT_TARGETS := $(foreach variant,$(VARIANTS),lint-verilator-$(variant) lint-slang-$(variant))
 ELAB_TARGETS := $(addprefix elab-,$(VARIANTS))
 
-.PHONY: all lint test elab $(LINT_TARGETS) $(ELAB_TARGETS)
+.PHONY: all lint test elab synth mutants $(LINT_TARGETS) $(ELAB_TARGETS)
 
 all: lint test elab
 
@@ -49,3 +49,13 @@ elab: $(ELAB_TARGETS)
 $(ELAB_TARGETS): elab-%: rtl/pac_%.f $(MACRO_LIST)
 	@mkdir -p $(BUILD_DIR)/elab
 	$(call elab_run,$(TOP),$<,$(macro_sources),$(MACRO_MODULES),$(BUILD_DIR)/elab/$*_)
+
+# SYNTHESIS, FULL SIZE, SLOW CORNER
+synth: rtl/pac_v4.f syn/pac_top.sdc
+	@mkdir -p $(BUILD_DIR)/synth
+	$(call synth_run,rtl/pac_v4.f,$(BUILD_DIR)/synth/v4)
+	@$(call synth_summary,$(BUILD_DIR)/synth/v4)
+
+# PLANTED FAULTS
+mutants:
+	bash dv/mutants/run.sh
