@@ -1,4 +1,5 @@
 include tools/tools.mk
+include model/model.mk
 
 .DEFAULT_GOAL := all
 

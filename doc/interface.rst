@@ -437,10 +437,12 @@ Update slots and ordering
 
 ``ROW_WRITE``, ``SLOT_WRITE``, ``INDEX_WRITE`` and ``SPILL_WRITE`` each take one pipeline slot, granted at most once per ``UPDATE_GAP`` cycles (register, 2 to 64, default 8). A pending slot is granted within ``UPDATE_GAP`` cycles. The engine holds a command until its slot has passed the bucket stage, so slots come at most once every 7 cycles whatever ``UPDATE_GAP`` says. Index and spill writes take effect where first passes read the index and sample the spill table, and bucket writes where passes read the bucket banks. Slots move through the pipeline in order, so a key sees the index and spill entries as written by every update slot granted before its first pass and by none granted after. A pass reads a bucket row as written by every update slot granted before that pass. Commands are executed in stream order.
 
-``FENCE`` and ``EPOCH_FLIP`` take no slot and do not hold the stream. They are taken in stream order once every earlier command has been granted its slot.
+A key samples the spill table once, with its first pass, and its later passes carry that result, so a ``SPILL_WRITE`` granted between two passes of a chained key is not seen by that key.
+
+``FENCE`` and ``EPOCH_FLIP`` take no slot and do not hold the stream. They are taken in stream order once every earlier command has been granted its slot. A fence can therefore complete before the ``INDEX_WRITE`` ahead of it has reached the index, which is safe because every first pass granted after the fence reaches the index after that write.
 
 - ``FENCE`` for tenant T sets ``FENCE_PENDING[T]``. It clears once every key of T whose first pass was granted before the fence was taken has finished its last pass, and ``FENCE_DONE`` of T then increments.
-- ``EPOCH_FLIP`` for T sets ``FLIP_PENDING[T]`` and stops new first passes of T. Once T has no key in the pipeline, T's active epoch toggles, the pending bit clears and ``FLIP_DONE`` of T increments. Keys of T admitted meanwhile wait in the key buffer and use the new epoch.
+- ``EPOCH_FLIP`` for T sets ``FLIP_PENDING[T]`` and stops new first passes of T, while passes of T's keys already in the pipeline go on. Once T has no key in the pipeline, T's active epoch toggles, the pending bit clears and ``FLIP_DONE`` of T increments. Keys of T admitted meanwhile wait in the key buffer and use the new epoch.
 - A second ``FENCE`` for a tenant whose fence is still pending waits, and so does the stream behind it. The same holds for ``EPOCH_FLIP``. A fence never waits for a flip or for another tenant.
 
 A pending bit reads 0 both before the engine has taken the command and after it completed, so software must compare the ``DONE_COUNT`` fields with the number of fences and flips it sent rather than poll the pending bit.
