@@ -394,7 +394,7 @@ In a row payload V4 slot s is at payload bits ``[s*192 +: 192]`` and V6 slot s a
 Checks and errors
 ~~~~~~~~~~~~~~~~~
 
-The engine receives a whole command before it checks and executes it, so a bad command writes nothing. A dropped command sets the error status bits of every fault found in it and adds one to ``UPDATE_ERROR_COUNT``.
+The engine receives a whole command before it checks and executes it, so a bad command writes nothing. A dropped command sets the error status bits of every fault found in it and adds one to ``UPDATE_ERROR_COUNT``, and so does a run of stray beats.
 
 .. list-table::
    :header-rows: 1
@@ -428,7 +428,7 @@ The stream resynchronizes as follows:
 
 - A beat with ``update_tuser`` high always starts a command. If a command was in progress it is dropped with ``LENGTH``.
 - A command whose last beat lacks ``update_tlast`` is dropped with ``LENGTH``, and the beats after it are discarded up to and including the next beat with ``update_tlast``, unless a beat with ``update_tuser`` starts a command first.
-- A command with an unknown opcode is taken as one beat long, so the beats after it are discarded as stray beats.
+- A command with an unknown opcode is taken as one beat long. If that beat lacks ``update_tlast``, ``LENGTH`` is set as well and the beats up to ``update_tlast`` are discarded.
 - Outside a command, beats without ``update_tuser`` are discarded. A run of such beats sets ``FRAMING`` once. After reset the engine is outside a command.
 - A command dropped for its length or opcode gets no further checks.
 
@@ -506,7 +506,7 @@ Global registers
      - ``UPDATE_ERROR_COUNT``
      - RO
      - 0
-     - Dropped commands, saturating at 0xFFFFFFFF
+     - Dropped commands and runs of stray beats, saturating at 0xFFFFFFFF
    * - 0x014
      - ``LOOKUP_ERROR_COUNT``
      - RO

@@ -302,8 +302,10 @@ module pac_key_buffer_checker
   else $error("update marker or empty slot carries fields");
 
   // RESET
+  // Checked from the second cycle of reset, because a reset that is low from
+  // time zero reaches the flops only at the first clock edge in simulation.
   a_quiet_in_reset :
-  assert property (disable iff (1'b0) !rst_n |-> key_xoff == '0 && kb_ig_budget_ok == '0)
+  assert property (disable iff (1'b0) !rst_n ##1 !rst_n |-> key_xoff == '0 && kb_ig_budget_ok == '0)
   else $error("xoff or budget high in reset");
 
 endmodule

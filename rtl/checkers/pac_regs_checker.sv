@@ -146,8 +146,10 @@ module pac_regs_checker
   else $error("irq does not follow ERR_STATUS and IRQ_ENABLE");
 
   // RESET
+  // Checked from the second cycle of reset, because a reset that is low from
+  // time zero reaches the flops only at the first clock edge in simulation.
   a_quiet_in_reset :
-  assert property (disable iff (1'b0) !rst_n |-> !s_axil_awready && !s_axil_wready
+  assert property (disable iff (1'b0) !rst_n ##1 !rst_n |-> !s_axil_awready && !s_axil_wready
                    && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid && !irq)
   else $error("AXI4-Lite port or irq active in reset");
 

@@ -23,7 +23,10 @@ module pac_skid_buffer #(
   logic             push;
   logic             pop;
 
-  assign push = in_valid && ready_q;
+  // Ready resets high and is gated by the reset, so the slice is closed in
+  // reset and takes a transfer in the first cycle after it.
+  assign in_ready = rst_n && ready_q;
+  assign push = in_valid && in_ready;
   assign pop  = head_valid_q && out_ready;
 
   // NEXT STATE
@@ -62,7 +65,7 @@ module pac_skid_buffer #(
     if (!rst_n) begin
       head_valid_q  <= 1'b0;
       spare_valid_q <= 1'b0;
-      ready_q       <= 1'b0;
+      ready_q       <= 1'b1;
     end else begin
       head_valid_q  <= head_valid_next;
       spare_valid_q <= spare_valid_next;
@@ -84,7 +87,6 @@ module pac_skid_buffer #(
   end
 
   // OUTPUTS
-  assign in_ready  = ready_q;
   assign out_valid = head_valid_q;
   assign out_data  = head_data_q;
 

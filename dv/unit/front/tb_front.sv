@@ -234,7 +234,7 @@ module tb_front;
     if (total != 0) begin
       $fatal(1, "TEST FAILED front: %0d mismatches", total);
     end
-    $display("TEST PASSED front");
+    $display("TEST PASSED tb_front");
     $finish;
   end
 

@@ -1,0 +1,2 @@
+  // TRAFFIC AND FAIRNESS TESTS
+  string traffic_test_names[$];

@@ -1,0 +1,2 @@
+  // UPDATE PROTOCOL TESTS
+  string update_test_names[$];
