@@ -168,14 +168,14 @@ Each tenant T has three buffer settings (register ``BUFFER``): ``LIMIT`` (4 to 6
 - ``shared_used`` is the sum over all tenants of ``max(0, occ[T] - RESERVE[T])``.
 - ``budget[T] = min(LIMIT[T] - occ[T], max(0, RESERVE[T] - occ[T]) + (128 - sum(RESERVE)) - shared_used)``, and never below 0.
 - A key of T is admissible when ``budget[T] > 0``. A tenant below its reserve always has budget.
-- ``key_xoff[T]`` is high when ``budget[T] <= XOFF_LEVEL[T]``. It follows the budget one cycle late and is advice only.
+- ``key_xoff[T]`` is high when ``budget[T] <= XOFF_LEVEL[T]``. It follows the budget one cycle late and is advice only. A sender that honours it can still have three keys of T on their way (two in the register slice and one on the port), so an ``XOFF_LEVEL`` of 3 or more keeps such a sender from stalling its source on T.
 
 An entry is held from admission until the key's last pass, not until its result leaves. A head key without budget stalls its source, because a stream has one ``tready``. Senders that keep per-tenant queues and stop sending a tenant's keys while its ``key_xoff`` bit is high see this stall only for keys already sent. A cycle in which some source's head key of T waits for budget counts in T's ``BACKPRESSURE`` counter.
 
 Results
 -------
 
-One result leaves per cycle at most. Results of one source leave in the order their keys were admitted, and results of different sources are interleaved by round robin over sources whose oldest result is ready. Each source owns 128 reorder slots, taken at admission, so a source with 128 results outstanding stalls until one leaves.
+One result leaves per cycle at most. Results of one source leave in the order their keys were admitted, and results of different sources are interleaved by round robin over sources whose oldest result is ready. Each source owns 128 reorder slots, taken at admission and released when the result moves into the two-entry output stage of the result port. A source whose 128 slots are taken admits no key until one is released, so with the port stalled a source can hold up to 130 keys without a result, and up to 132 counting its register slice.
 
 .. list-table::
    :header-rows: 1
@@ -462,7 +462,7 @@ The testbench's loader follows these rules, and any driver must too.
 Pass scheduling
 ---------------
 
-The pipeline takes one slot per cycle: a tenant pass, an update slot or nothing. Tenants are served by interleaved weighted deficit round robin. Each tenant has a credit, and the scheduler grants one pass per tenant per turn among the tenants that have a pass ready and credit left. When no such tenant has credit, every tenant's credit is set to its ``WEIGHT`` (1 to 255) in the same cycle, with no lost slot. Every pass, first or next, costs one credit, so a tenant with long chains pays from its own share. Within a tenant a pass of a key already in the pipeline goes before a new key. A tenant whose flip is pending gets no first passes.
+The pipeline takes one slot per cycle: a tenant pass, an update slot or nothing. Tenants are served by interleaved weighted deficit round robin. Each tenant has a credit, and the scheduler grants one pass per tenant per turn among the tenants that have a pass ready and credit left. When no such tenant has credit, every tenant's credit is set to its ``WEIGHT`` (1 to 255) in the same cycle, with no lost slot. Every pass, first or next, costs one credit, so a tenant with long chains pays from its own share. Within a tenant a pass of a key already in the pipeline goes before a new key. A tenant whose flip is pending gets no first passes. The scheduler never leaves a slot empty while some tenant has a pass ready, so a tenant gets passes beyond its weight when the others have none ready.
 
 Service bound: a tenant that has a pass ready in every cycle of a window is granted within ``S + 15 + U`` cycles, where S is the sum of the other tenants' weights and U the number of update slots granted in the window. The bound holds when no ``WEIGHT`` was written since the last refill before the window, because credit loaded from an older, larger weight lasts until the next refill.
 
