@@ -22,16 +22,21 @@ if [[ ${1:-} == --one ]]; then
   for item in dv tools Makefile; do
     ln -s "$root/$item" "$copy/$item"
   done
-  # A line that moved is found again by its text, if that text is unique.
+  # A line that moved is found again by its text, taking the copy nearest to
+  # the recorded line number.
   current=$(sed -n "${line}p" "$copy/$file")
   trimmed=$(printf '%s' "$current" | sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//')
   if [[ $trimmed != "$old" ]]; then
-    matches=$(awk -v old="$old" '{ text = $0; gsub(/^[ \t]+|[ \t]+$/, "", text) } text == old { print NR }' "$copy/$file")
-    if [[ $(printf '%s\n' "$matches" | grep -c .) != 1 ]]; then
+    nearest=$(awk -v old="$old" -v line="$line" '
+      { text = $0; gsub(/^[ \t]+|[ \t]+$/, "", text) }
+      text == old { distance = NR > line ? NR - line : line - NR
+                    if (best == "" || distance < best) { best = distance; found = NR } }
+      END { print found }' "$copy/$file")
+    if [[ -z $nearest ]]; then
       echo "$id gone"
       exit 0
     fi
-    line=$matches
+    line=$nearest
     current=$(sed -n "${line}p" "$copy/$file")
   fi
   indent=${current%%[![:space:]]*}
