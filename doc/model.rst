@@ -170,24 +170,24 @@ Each counterexample comes from a variant that breaks one rule, so the directed t
      - Send ``ROW_WRITE`` B, ``INDEX_WRITE`` to B and ``FENCE`` back to back, and admit a key of the tenant so that its first pass is granted in the gap cycle between the two slots.
      - The key reads row A. ``FENCE_PENDING`` is set no earlier than the ``INDEX_WRITE`` slot, and ``FENCE_DONE`` increments only after the key is done.
      - The fence was taken and completed in the ``ROW_WRITE`` cycle, and row A was released while the key still had to read it.
-     - ``fence_after_gap_pass``, to be added
+     - ``top_fence_after_gap_pass_v4_s85``
    * - ``COUNT_LAG``
      - As for ``FENCE_EARLY``. The fence is taken in the cycle the ``INDEX_WRITE`` slot is granted, one cycle after the key's first pass.
      - As for ``FENCE_EARLY``.
      - The fence completed in the cycle it was taken, before the key's first pass was counted.
-     - ``fence_after_gap_pass``, to be added
+     - ``top_fence_after_gap_pass_v4_s85``
    * - ``INPLACE_CHAINED``
      - Swap in a two-row chain B, C and fence. Admit a key whose first pass reads the new entry and misses in B, and rewrite C while the key is between its passes.
      - Software never does this. The scoreboard flags the key when the rewrite moves a rule between B and C, because the result then matches neither rule set.
      - The ``ROW_WRITE`` of C reached BK before the key's second pass.
-     - scoreboard check, to be added
+     - ``top_scoreboard_catches_mixture_v4_s86``
    * - ``POLL_PENDING`` (pipeline)
      - Send ``ROW_WRITE`` B, ``ROW_WRITE`` C, ``INDEX_WRITE`` to B, C in the inactive epoch and ``EPOCH_FLIP``, and read ``STATUS`` and ``DONE_COUNT`` at once.
      - ``FLIP_PENDING`` reads 0 and ``FLIP_DONE`` is unchanged until the flip has completed.
      - Software took the pending bit of 0 as done and released row A with the flip still in the stream.
-     - ``tb_regs``, ``tb_pass_sched``
+     - ``tb_regs``, ``tb_pass_sched``, ``top_fence_flip_rules_v4_s84``
    * - ``POLL_PENDING`` (message level)
      - With a key in flight on row A, send ``ROW_WRITE`` B, ``INDEX_WRITE`` to B and ``FENCE``, and read ``STATUS`` and ``DONE_COUNT`` at once.
      - ``FENCE_PENDING`` reads 0 and ``FENCE_DONE`` is unchanged until the key is done.
      - Software released row A before the fence was taken, and the key reached it.
-     - ``tb_regs``, ``tb_pass_sched``
+     - ``tb_regs``, ``tb_pass_sched``, ``top_fence_flip_rules_v4_s84``

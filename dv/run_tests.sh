@@ -14,6 +14,7 @@ KNOWN_FAILING=${KNOWN_FAILING:-dv/tests/known_failing.txt}
 TEST_BUILD_DIR=${TEST_BUILD_DIR:-build/tests}
 TEST_JOBS=${TEST_JOBS:-2}
 TEST_TIMEOUT=${TEST_TIMEOUT:-600}
+BUILD_TIMEOUT=${BUILD_TIMEOUT:-1800}
 SIM_ONLY=${SIM_ONLY:-0}
 
 # One job in its own folder: run its command, keep the log and exit code.
@@ -21,7 +22,9 @@ if [[ ${1:-} == --job ]]; then
   job_dir=$2
   start=$(date +%s%N)
   set +e
-  timeout --kill-after=10 "$TEST_TIMEOUT" bash "$job_dir/command.sh" >"$job_dir/log" 2>&1 </dev/null
+  limit=$TEST_TIMEOUT
+  [[ $job_dir == */verilator-build/* ]] && limit=$BUILD_TIMEOUT
+  timeout --kill-after=10 "$limit" bash "$job_dir/command.sh" >"$job_dir/log" 2>&1 </dev/null
   code=$?
   set -e
   end=$(date +%s%N)
@@ -105,6 +108,7 @@ rm -rf "$TEST_BUILD_DIR/sim" "$TEST_BUILD_DIR/verilator"
 mkdir -p "$TEST_BUILD_DIR/sim" "$TEST_BUILD_DIR/verilator" "$TEST_BUILD_DIR/verilator-build"
 
 first_jobs=()
+build_jobs=()
 second_jobs=()
 build_dirs=()
 declare -A build_of_key=()
@@ -154,7 +158,7 @@ for index in "${!names[@]}"; do
     else
       echo "echo 'missing file list $files'; exit 1" >"$build_dir/command.sh"
     fi
-    first_jobs+=("$build_dir")
+    build_jobs+=("$build_dir")
   fi
   build_dirs[$index]=$build_dir
 
@@ -172,7 +176,8 @@ run_jobs() {
 }
 
 echo "run_tests: ${#names[@]} tests, $TEST_JOBS jobs, logs in $TEST_BUILD_DIR"
-run_jobs "${first_jobs[@]}"
+# Verilator builds take longest, so they start first.
+run_jobs "${build_jobs[@]}" "${first_jobs[@]}"
 
 # A test whose build failed is not run on Verilator.
 runnable=()

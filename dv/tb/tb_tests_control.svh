@@ -730,6 +730,10 @@ task automatic test_reset_traffic();
     first_accept.delete();
     u_axil.delay_limit   = 0;
     u_update.gap_percent = 0;
+
+    // keys queued at release, because the round may have sent all of its own
+    push_keys(0, rules[0], 8, 80);
+    push_keys(1, rules[1], 8, 80);
     @(negedge clk);
     rst_n = 1'b1;
     reset_release_cycle = cycle;
