@@ -19,8 +19,9 @@ if [[ ${1:-} == --one ]]; then
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r "$root/rtl" "$copy/rtl"
-  for item in dv tools Makefile; do
-    ln -s "$root/$item" "$copy/$item"
+  for item in "$root"/*; do
+    name=${item##*/}
+    [[ $name == rtl || $name == build ]] || ln -s "$item" "$copy/$name"
   done
   # A line that moved is found again by its text, taking the copy nearest to
   # the recorded line number.
@@ -50,15 +51,20 @@ PY
   grep -E "^$test[[:space:]]" "$root/dv/tests/tests.txt" >"$copy/test.txt" ||
     { echo "$id no-test"; exit 0; }
   : >"$copy/known.txt"
-  if (cd "$copy" && make --no-print-directory test SIM_ONLY=1 TEST_LIST=test.txt \
-        KNOWN_FAILING=known.txt TEST_BUILD_DIR=build-tests TEST_JOBS=1) >"$copy/log" 2>&1; then
+  # Only a test that built and then failed is a kill.
+  (cd "$copy" && make --no-print-directory test SIM_ONLY=1 TEST_LIST=test.txt \
+    KNOWN_FAILING=known.txt TEST_BUILD_DIR=build-tests TEST_JOBS=1) >"$copy/log" 2>&1 || true
+  test_log=$copy/build-tests/sim/$test/log
+  if [[ ! -f $test_log ]]; then
+    echo "$id not-run"
+  elif grep -qE '^[^ ]+:[0-9]+:([0-9]+:)? error:' "$test_log"; then
+    echo "$id build-error"
+  elif grep -qE "^FAIL +sim +$test " "$copy/log"; then
+    echo "$id killed"
+  elif grep -qE "^PASS +sim +$test " "$copy/log"; then
     echo "$id survived"
   else
-    if grep -qE '^[^ ]+:[0-9]+:([0-9]+:)? error:' "$copy"/build-tests/sim/*/log 2>/dev/null; then
-      echo "$id build-error"
-    else
-      echo "$id killed"
-    fi
+    echo "$id not-run"
   fi
   exit 0
 fi
