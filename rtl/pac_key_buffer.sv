@@ -280,7 +280,6 @@ module pac_key_buffer
 
   room_t [   Tenants-1:0]                 limit_room;
   room_t [   Tenants-1:0]                 reserve_room;
-  room_t [   Tenants-1:0]                 pooled_room;
   room_t                                  shared_free;
   logic  [   Tenants-1:0]                 at_reserve;
   logic  [   Tenants-1:0]                 over_reserve;
@@ -292,7 +291,6 @@ module pac_key_buffer
       occupancy_down[tenant] = release_rb0 && tenant_rb0 == TenantWidth'(tenant);
       limit_room[tenant]     = room_t'(limit_q[tenant]) - room_t'(occupancy_q[tenant]);
       reserve_room[tenant]   = room_t'(reserve_q[tenant]) - room_t'(occupancy_q[tenant]);
-      pooled_room[tenant]    = reserve_room[tenant] + shared_free;
       at_reserve[tenant]     = reserve_room[tenant] <= room_t'(0);
       over_reserve[tenant]   = reserve_room[tenant] < room_t'(0);
     end
@@ -323,7 +321,6 @@ module pac_key_buffer
   // and the shared step is compared from registers, and the steps only select.
   logic [  Tenants-1:0][          2:0] limit_above;
   logic [  Tenants-1:0][          2:0] reserve_above;
-  logic [  Tenants-1:0][          4:0] pooled_above;
   logic [          2:0]                shared_above;
   logic [  Tenants-1:0][StepWidth-1:0] occupancy_step;
   logic [StepWidth-1:0]                shared_step;
@@ -337,9 +334,6 @@ module pac_key_buffer
       for (int step = 0; step < 3; step++) begin
         limit_above[tenant][step]   = limit_room[tenant] > room_t'(step - 1);
         reserve_above[tenant][step] = reserve_room[tenant] > room_t'(step - 1);
-      end
-      for (int step = 0; step < 5; step++) begin
-        pooled_above[tenant][step] = pooled_room[tenant] > room_t'(step - 2);
       end
     end
   end
@@ -360,10 +354,10 @@ module pac_key_buffer
         2'b01:   occupancy_step[tenant] = 2'd0;
         default: occupancy_step[tenant] = 2'd1;
       endcase
+      // A tenant below its reserve needs no shared entry, because the register
+      // block keeps every reserve backed by free entries.
       budget_ok_next[tenant] = limit_above[tenant][occupancy_step[tenant]]
-          && (reserve_above[tenant][occupancy_step[tenant]]
-              ? pooled_above[tenant][3'(occupancy_step[tenant]) + 3'(shared_step)]
-              : shared_above[shared_step]);
+          && (reserve_above[tenant][occupancy_step[tenant]] || shared_above[shared_step]);
     end
   end
 
