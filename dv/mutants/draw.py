@@ -107,7 +107,7 @@ def main():
 
     existing = TABLE.read_text().splitlines()[1:] if TABLE.exists() else []
     taken = {(row.split("\t")[1], row.split("\t")[2]) for row in existing}
-    next_id = len(existing) + 1
+    next_id = max([int(row.split("\t")[0][1:]) for row in existing], default=0) + 1
 
     control, datapath = [], []
     tests = {}
