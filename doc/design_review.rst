@@ -17,35 +17,35 @@ First review
    * - A tenant flooding four-pass keys shares source 0 with three others. It sits at its limit, its head key stalls the source, and the others on that source get 25 to 30 percent of their pass share.
      - high
      - Per-tenant ``key_xoff`` lets senders hold an over-budget tenant's keys. The specification states that per-source order couples the tenants of one source. The fairness target is measured with the flooder alone on its source, and the shared-source case is measured and reported.
-     - not yet covered
+     - ``top_fairness_flood_alone_v4_s62``, ``top_fairness_flood_shared_v4_s63`` (misses, listed), ``top_xoff_honoured_v4_s65``
    * - Plain deficit round robin with weights of 255 lets a tenant holding 68 entries take 255 grants in a row while tenants with 4 entries run dry and lose their turn.
      - high
      - Interleaved rounds with one grant per tenant per turn, credit kept while a tenant's keys are in the pipeline, refill in the same cycle, default limit 24.
-     - ``tb_pass_sched`` (shares with unequal load)
+     - ``tb_pass_sched`` (shares with unequal load), ``top_interleaved_rounds_v4_s64``
    * - 32K rules fill every slot, and one sub-table per row cannot hold realistic layouts (16K sub-tables of about 2 rules need 14K rows of the 4,096).
      - high
      - The builder packs small sub-tables of a tenant into shared rows, keeps a free-row reserve and prints rows used, fill and rows left. Capacity is stated in rule slots.
-     - ``tb_builder`` (32K ACL and firewall sets)
+     - ``builder_v4_s1``, ``builder_v6_s2`` (32K sets do not fit in 4,096 rows, listed)
    * - A global ``FENCE`` or an ``EPOCH_FLIP`` holds the update stream while a slow tenant drains, blocking every tenant's updates for thousands of cycles.
      - medium
      - ``FENCE`` names a tenant and uses per-tenant generation counts. Neither command holds the stream, and only a second pending command of the same kind for the same tenant waits.
-     - ``tb_pass_sched`` (fence and flip checks)
+     - ``tb_pass_sched`` (fence and flip checks), ``top_fence_flip_rules_v4_s84``
    * - The insert budget covered only one-row sub-tables. A four-row insert is 53 beats on a 128-bit port.
      - medium
      - 256-bit update port (a row is 7 beats with its header), ``UPDATE_GAP`` default 8, heavily replicated rules to the spill table, insert target measured on builder-placed inserts. Priority select within a row was rejected because a chained key could see a rule set that never existed.
-     - not yet covered
+     - ``top_insert_rate_v4_s81``, ``top_insert_rate_firewall_v4_s82``, ``top_hitless_saturated_v4_s83``
    * - Index regions may overlap, and a tenant at width 16 has no room for a second epoch.
      - high
      - Epoch sets carry a valid bit, and a valid region that overlaps any other valid set gets SLVERR. A hitless mask change needs a free region, and a disabled tenant may rewrite either set.
-     - ``tb_regs`` and the top-level register test
+     - ``tb_regs``, ``top_register_errors_v4_s10``
    * - A 64-slot reorder buffer per source caps one-source throughput with chained keys at 0.967 to 0.970 passes per cycle.
      - medium
      - 128 reorder slots per source.
-     - not yet covered
+     - ``top_single_source_chains_v4_s67``
    * - 297.6 Mpps at 1.5 passes per key needs 0.992 passes per cycle, above the 0.97 target.
      - low
      - None to the targets. The specification states that at 0.97 line rate holds up to 1.467 passes per key and that update slots come from the same budget.
-     - not yet covered
+     - ``top_throughput_backlogged_v4_s61`` measures the passes per cycle
 
 Second review
 -------------
@@ -61,20 +61,20 @@ Second review
    * - Software reads a pending bit of 0 for a ``FENCE`` still queued behind an ``INDEX_WRITE`` and reuses a row that a chained key still reaches.
      - high
      - Per-tenant ``FENCE_DONE`` and ``FLIP_DONE`` counts in ``DONE_COUNT``. Software waits for the count to include its command.
-     - ``tb_regs``, ``tb_pass_sched``
+     - ``tb_regs``, ``tb_pass_sched``, ``top_fence_flip_rules_v4_s84``, ``top_fence_after_gap_pass_v4_s85``, and the protocol models
    * - A four-pass flooder holding 24 entries shares a source with three single-pass tenants, and per-source order limits them to about 69 percent of their share.
      - high
      - Open. Per-source order couples the tenants of a source by definition, so the case stands until the reorder capacity and xoff level are reworked.
-     - not yet covered
+     - ``top_fairness_flood_shared_v4_s63`` (misses, listed)
    * - Four weight-1 tenants with four-pass keys take all 64 shared entries before a weight-12 tenant starts, capping it near 31 percent of passes.
      - high
      - Per-tenant ``RESERVE`` register (at least 4, sum at most 128). Only the unreserved entries are shared.
-     - ``tb_key_buffer``
+     - ``tb_key_buffer`` (reserve raises while the pool is in use), ``tb_regs``
    * - Two disabled tenants get the same region because the overlap check covered only enabled tenants, and width 16 cannot be configured at all.
      - high
      - Overlap is checked against every valid set, enabled or not, and a disabled tenant holding no entries may invalidate and rewrite either set.
-     - ``tb_regs`` and the top-level register test
+     - ``tb_regs``, ``top_register_errors_v4_s10``
    * - A reset in the middle of a ``ROW_WRITE`` leaves the sender holding the last beat, which the engine then decodes as a one-beat command.
      - high
      - ``update_tuser`` marks the first beat, and after reset the engine discards beats until one carries it.
-     - ``tb_update_engine``, top-level reset test
+     - ``tb_update_engine``, ``top_reset_each_port_v4_s88``

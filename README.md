@@ -1,0 +1,61 @@
+# Potomac-ACL
+
+Potomac-ACL is a 16-tenant 5-tuple ACL classification engine for a 200 Gb/s multi-tenant edge-firewall chip. Each key makes one or more passes through a single in-order pipeline, one hash-partitioned bucket pass per cycle at a 450 MHz target on ASAP7. The first match by priority wins, results leave in per-source order, and rules are updated without stopping lookups. The V4 and V6 variants are built from one source.
+
+```
+ key x4 --> ingress --> key buffer (128 entries, per-tenant lists) --> pass scheduler (WDRR, update share)
+               |                ^                                              |
+               |                | next pass                                    v
+               |          bucket match (8 banks, 3 compare stages) <-- index stage <-- key select
+               |                |        ^                                    |
+               |                |        +-------- spill table (64) <---------+
+               v                v
+          reorder buffers (128 slots per source) --> result
+
+ update --> update engine --> update slots in the pipeline
+ AXI4-Lite --> registers, counters, interrupt
+```
+
+## Features
+
+- Four AXI4-Stream key sources, a shared 128-entry key buffer with per-tenant reserve, limit and xoff, and one key admitted per cycle.
+- Interleaved weighted deficit round robin over the 16 tenants, charged per bucket pass, with a bounded share of update slots.
+- Per-tenant key selection of 16 address bits in two epochs, a 64K-entry index partitioned by aligned regions, chains of one to four 8-slot buckets (4 slots in V6), and a 64-entry spill table merged by priority.
+- Per-source reorder buffers, so chained keys still leave in arrival order.
+- Update commands over a 256-bit AXI4-Stream port: row, slot, index and spill writes, per-tenant fences and epoch flips, with every command checked before it writes anything.
+- AXI4-Lite registers with per-tenant 48-bit pass, hit, miss, backpressure and update-slot counters, and a C header in `sw/pac_regs.h`.
+
+The interface is specified in `doc/interface.rst` and the design in `doc/design.rst`. `doc/verification.rst` describes the testbenches, `doc/model.rst` the protocol models, `doc/design_review.rst` the review of the plan, and `doc/known_issues.rst` lists what does not work yet.
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | RTL, file lists `pac_v4.f` and `pac_v6.f`, macro simulation models, bound checkers, lint waivers |
+| `dv/` | Unit testbenches, the top-level testbench, test lists and cases, planted faults |
+| `formal/` | Proof harnesses |
+| `model/` | Protocol models |
+| `syn/` | Timing constraints |
+| `sw/` | Register header |
+| `tools/` | Commands and versions of the simulator, synthesis and the other tools, see `tools/README.rst` |
+
+## Running
+
+`make lint test elab` is the test command. `.ci/run` installs what it needs and runs `make lint elab mutants test`, where `mutants` applies the planted faults of `dv/mutants/mutants.tsv` to copies of the RTL. `make synth` (full-size synthesis at the slow corner) and `make model` (protocol models) run outside CI.
+
+## Measured results
+
+Every figure below was measured by the target named beside it on the current source. The test names are those of `dv/tests/tests.txt`.
+
+| Figure | Target | Measured | Measured by |
+|---|---|---|---|
+| Idle single-pass latency, key handshake to result valid | at most 20 cycles | 16 cycles (V4 and V6) | `make test`, `top_latency_v4_s4` |
+| Bucket passes per cycle, 16 tenants backlogged with one- to four-row chains | at least 0.97 | 0.9968 (V4), 0.9971 (V6) | `make test`, `top_throughput_backlogged_v4_s61`, `_v6_s70` |
+| Lowest pass share of another tenant, four-pass flooder alone on its source, 100,000 cycles | at least 0.95 | 1.000 | `make test`, `top_fairness_flood_alone_v4_s62` |
+| The same with the flooder sharing its source with three tenants | at least 0.95 | 0.442, missed | `make test`, `top_fairness_flood_shared_v4_s63` |
+| Cycles per rule insert under saturated traffic, builder-placed ACL rules | at most 64 | 25.6 (V4), 20.6 (V6) | `make test`, `top_insert_rate_v4_s81`, `_v6_s90` |
+| The same for firewall-style rules | at most 64 | 29.4 | `make test`, `top_insert_rate_firewall_v4_s82` |
+| Passes per cycle, all tenants on one source, one key in six with four passes | at least 0.97 | 0.9934 | `make test`, `top_single_source_chains_v4_s67` |
+| Full-size V4 synthesis at the slow corner, 450 MHz | no negative slack | 158,427 cells, met by 108 ps with the layout estimate, worst path before repair -195 ps | `make synth` |
+
+Layout (`make pnr`), coverage and formal proofs are not built yet, see `doc/known_issues.rst`.
