@@ -23,13 +23,22 @@ module pac_index_stage
   // IX0 INDEX ACCESS
   logic                                     read_ix0;
   logic                                     write_ix0;
+  logic                                     write_address_ix0;
+  logic                                     write_pin_ix0;
   logic             [IndexRamAddrWidth-1:0] index_address_ix0;
   pac_index_entry_t                         index_entry_ix1;
 
   assign read_ix0 = ks_pass_ix0.kind == PassFirst && !ks_pass_ix0.disabled && !ks_pass_ix0.error;
   assign write_ix0 = ks_pass_ix0.kind == PassUpdate && upd_command.opcode == OpIndexWrite;
-  assign index_address_ix0 = write_ix0 ? upd_command.index_address[IndexRamAddrWidth-1:0]
-                                       : ks_pass_ix0.index_address[IndexRamAddrWidth-1:0];
+
+  // Address, enable and write pin each fan out to every macro of the RAM, so none of
+  // them passes through another. The address select is the upper bit of the registered
+  // slot kind alone, and the write pin only tells a first pass from an update slot,
+  // which is all it needs while the enable is high.
+  assign write_address_ix0 = ks_pass_ix0.kind inside {PassNext, PassUpdate};
+  assign index_address_ix0 = write_address_ix0 ? upd_command.index_address[IndexRamAddrWidth-1:0]
+                                               : ks_pass_ix0.index_address[IndexRamAddrWidth-1:0];
+  assign write_pin_ix0 = ks_pass_ix0.kind != PassFirst;
 
   pac_ram_sp #(
       .DEPTH(INDEX_DEPTH),
@@ -37,7 +46,7 @@ module pac_index_stage
   ) u_index_ram (
       .clk       (clk),
       .enable    (read_ix0 || write_ix0),
-      .write     (write_ix0),
+      .write     (write_pin_ix0),
       .address   (index_address_ix0),
       .write_data(upd_command.index_entry),
       .read_data (index_entry_ix1)

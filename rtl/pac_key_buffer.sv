@@ -178,8 +178,12 @@ module pac_key_buffer
   logic [     Lists-1:0][EntryWidth-1:0] list_append_entry;
   logic [     Lists-1:0]                 list_pop;
   logic [     Lists-1:0]                 list_single;
+  logic [     Lists-1:0]                 list_several;  // two entries or more
   logic [     Lists-1:0]                 list_refill;
   logic [     Lists-1:0][EntryWidth-1:0] list_second;
+  (* keep *)logic [     Lists-1:0][CountWidth-1:0] list_count_less;  // one below the count
+  (* keep *)logic [     Lists-1:0][CountWidth-1:0] list_count_held;  // after the append alone
+  (* keep *)logic [     Lists-1:0][CountWidth-1:0] list_count_popped;
 
   assign refill_entry = next_q[refill_address_q];
 
@@ -193,8 +197,15 @@ module pac_key_buffer
     for (int list = 0; list < Lists; list++) begin
       list_pop[list]    = pop_sc0 && pop_list_sc0 == ListWidth'(list);
       list_single[list] = list_count_q[list] == CountWidth'(1);
+      list_several[list] = list_count_q[list] > CountWidth'(1);
       list_refill[list] = refill_valid_q && refill_list_q == ListWidth'(list);
       list_second[list] = list_refill[list] ? refill_entry : list_second_q[list];
+      // Both outcomes of a pop are kept as whole sums, so the late pop selects between
+      // them rather than entering the carry chain. The append, late from the ingress,
+      // is only a carry in.
+      list_count_less[list] = list_count_q[list] - 1'b1;
+      list_count_held[list] = list_count_q[list] + CountWidth'(list_append[list]);
+      list_count_popped[list] = list_count_less[list] + CountWidth'(list_append[list]);
     end
   end
 
@@ -207,15 +218,17 @@ module pac_key_buffer
       list_nonempty_q <= '0;
     end else begin
       for (int list = 0; list < Lists; list++) begin
-        if (list_pop[list]) begin
-          list_head_q[list] <= list_single[list] ? list_append_entry[list] : list_second[list];
-        end else if (list_append[list] && !list_nonempty_q[list]) begin
-          list_head_q[list] <= list_append_entry[list];
+        // Only a pop writes the head of a list with several entries, so the data select
+        // comes from the count and the grant only enables the write.
+        if (list_pop[list] || (list_append[list] && !list_nonempty_q[list])) begin
+          list_head_q[list] <= list_several[list] ? list_second[list] : list_append_entry[list];
         end
 
-        if (!list_pop[list] && list_append[list] && list_single[list]) begin
+        // The second entry is written even in a pop cycle, where the refill of the
+        // next cycle replaces it before it is read, so the grant does not reach it.
+        if (list_append[list] && list_single[list]) begin
           list_second_q[list] <= list_append_entry[list];
-        end else if (!list_pop[list] && list_refill[list]) begin
+        end else if (list_refill[list]) begin
           list_second_q[list] <= refill_entry;
         end
 
@@ -223,8 +236,7 @@ module pac_key_buffer
           list_tail_q[list] <= list_append_entry[list];
         end
 
-        list_count_q[list] <= list_count_q[list] + CountWidth'(list_append[list])
-            - CountWidth'(list_pop[list]);
+        list_count_q[list] <= list_pop[list] ? list_count_popped[list] : list_count_held[list];
         list_nonempty_q[list] <= list_append[list]
             || (list_nonempty_q[list] && !(list_pop[list] && list_single[list]));
       end

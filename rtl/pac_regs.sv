@@ -60,6 +60,7 @@ module pac_regs
   localparam int DoneCountWidth = 16;
   localparam int ErrorCountWidth = 32;
   localparam int ReserveSumWidth = 11;
+  localparam int RegionEndWidth = IndexAddrWidth + 1;
   localparam int XoffLevelMax = 68;
   localparam int ReserveRaiseMargin = 4;  // shared entries a raised reserve leaves free
   localparam logic [7:0] SelectSpareMask = 8'(16'h00FF << SelectPositionWidth);
@@ -189,7 +190,9 @@ module pac_regs
   logic     [        Tenants-1:0][DoneCountWidth-1:0]                   fence_done_count_q;
   logic     [        Tenants-1:0][DoneCountWidth-1:0]                   flip_done_count_q;
   logic     [        Tenants-1:0][    CountKinds-1:0][CounterWidth-1:0] count_q;
+  logic     [        Tenants-1:0][    CountKinds-1:0]                   count_carry_q;
   logic     [ CountHighWidth-1:0]                                       count_shadow_q;
+  logic                                                                 count_shadow_carry_q;
   logic     [ReserveSumWidth-1:0]                                       reserve_sum_q;
 
   // WRITE CHANNELS
@@ -247,6 +250,7 @@ module pac_regs
   logic         [ IndexAddrWidth-1:0]      write_mask_wr0;
   logic         [        Tenants-1:0][1:0] overlap_wr0;
   logic         [ReserveSumWidth-1:0]      reserve_sum_wr0;
+  logic         [ RegionEndWidth-1:0]      region_end_wr0;
   logic         [    BudgetWidth-1:0]      reserve_now_wr0;
   logic         [    BudgetWidth-1:0]      reserve_raise_wr0;
   logic                                    writable_wr0;
@@ -262,6 +266,8 @@ module pac_regs
       - ReserveSumWidth'(regs_tenant_cfg[write_address_q.tenant].reserve)
       + ReserveSumWidth'(write_buffer.reserve);
   assign reserve_now_wr0 = regs_tenant_cfg[write_address_q.tenant].reserve;
+  assign region_end_wr0 = RegionEndWidth'(write_region.base)
+      + (RegionEndWidth'(1) << write_region.width);
   assign reserve_raise_wr0 = (write_buffer.reserve > reserve_now_wr0)
       ? write_buffer.reserve - reserve_now_wr0 : '0;
 
@@ -293,16 +299,13 @@ module pac_regs
             || int'(write_buffer.limit) > LimitMax
             || int'(write_buffer.reserve) < ReserveMin
             || write_buffer.reserve > write_buffer.limit
-            || int'(write_buffer.xoff_level) > XoffLevelMax
-            || int'(reserve_sum_wr0) > Entries;
+            || int'(write_buffer.xoff_level) > XoffLevelMax;
       end
       RegRegion: begin
         field_error_wr0 = write_region.valid
             && (int'(write_region.width) < IndexWidthMin
                 || int'(write_region.width) > IndexWidthMax
-                || (write_region.base & ~write_mask_wr0) != '0
-                || 33'(write_region.base) + (33'(1) << write_region.width)
-                   > 33'(INDEX_DEPTH));
+                || (write_region.base & ~write_mask_wr0) != '0);
       end
       RegSelect: begin
         for (int position = 0; position < 4; position++) begin
@@ -323,13 +326,17 @@ module pac_regs
   logic                            write_static_error_wr1;
   logic [        Tenants-1:0][1:0] overlap_wr1;
   logic [ReserveSumWidth-1:0]      reserve_sum_wr1;
+  logic [ RegionEndWidth-1:0]      region_end_wr1;
   logic [    BudgetWidth-1:0]      reserve_raise_wr1;
   logic [    TenantWidth-1:0]      write_tenant_wr1;
-  logic                            active_epoch_wr1;
-  logic                            active_set_error_wr1;
+  logic                            flip_now_wr1;
+  logic [                1:0]      active_epoch_wr1;  // indexed by a flip done in this cycle
+  logic [                1:0]      active_set_error_wr1;
+  logic [                1:0]      epoch_busy_error_wr1;
+  logic                            reserve_sum_error_wr1;
+  logic                            region_end_error_wr1;
   logic                            reserve_busy_error_wr1;
   logic                            reserve_short_error_wr1;
-  logic                            epoch_busy_error_wr1;
   logic                            write_error_wr1;
   logic                            commit_wr1;
 
@@ -346,17 +353,40 @@ module pac_regs
       write_static_error_wr1 <= write_strobe_q != '1 || !writable_wr0 || field_error_wr0;
       overlap_wr1 <= (write_address_q.name == RegRegion && write_region.valid) ? overlap_wr0 : '0;
       reserve_sum_wr1 <= reserve_sum_wr0;
+      region_end_wr1 <= region_end_wr0;
       reserve_raise_wr1 <= reserve_raise_wr0;
     end
   end
 
   assign write_tenant_wr1 = write_address_q.tenant;
-  assign active_epoch_wr1 = regs_active_epoch[write_tenant_wr1]
-      ^ sched_regs_flip_done[write_tenant_wr1];
+  assign flip_now_wr1 = sched_regs_flip_done[write_tenant_wr1];
 
+  // The flip pulse comes late from the scheduler grant, so the epoch checks are made for
+  // both of its values and the pulse only selects.
   always_comb begin
-    active_set_error_wr1 = write_address_q.name == RegConfig && write_config.enable
-        && !regs_epoch_cfg[write_tenant_wr1][active_epoch_wr1].valid;
+    for (int flip = 0; flip < 2; flip++) begin
+      active_epoch_wr1[flip] = regs_active_epoch[write_tenant_wr1] ^ 1'(flip);
+      active_set_error_wr1[flip] = write_address_q.name == RegConfig && write_config.enable
+          && !regs_epoch_cfg[write_tenant_wr1][active_epoch_wr1[flip]].valid;
+      epoch_busy_error_wr1[flip] = 1'b0;
+      if (write_address_q.name inside {RegRegion, RegSelect}) begin
+        if (write_address_q.epoch == active_epoch_wr1[flip]) begin
+          epoch_busy_error_wr1[flip] = regs_tenant_cfg[write_tenant_wr1].enable
+              || !kb_regs_empty[write_tenant_wr1];
+        end else begin
+          epoch_busy_error_wr1[flip] = sched_regs_flip_pending[write_tenant_wr1];
+        end
+      end
+    end
+  end
+
+  // The reserve sum and the region end are added in the first cycle and compared in this
+  // one, to keep the first cycle short. A width above IndexWidthMax fails in the first
+  // cycle, so the region end needs one bit above the index address and no more.
+  always_comb begin
+    reserve_sum_error_wr1 = write_address_q.name == RegBuffer && int'(reserve_sum_wr1) > Entries;
+    region_end_error_wr1 = write_address_q.name == RegRegion && write_region.valid
+        && int'(region_end_wr1) > INDEX_DEPTH;
     reserve_busy_error_wr1 = write_address_q.name == RegBuffer
         && write_buffer.reserve != regs_tenant_cfg[write_tenant_wr1].reserve
         && !kb_regs_empty[write_tenant_wr1];
@@ -366,20 +396,11 @@ module pac_regs
     // still come from the old pool.
     reserve_short_error_wr1 = write_address_q.name == RegBuffer && reserve_raise_wr1 != '0
         && int'(reserve_raise_wr1) + ReserveRaiseMargin > int'(kb_regs_shared_free);
-    epoch_busy_error_wr1 = 1'b0;
-    if (write_address_q.name inside {RegRegion, RegSelect}) begin
-      if (write_address_q.epoch == active_epoch_wr1) begin
-        epoch_busy_error_wr1 = regs_tenant_cfg[write_tenant_wr1].enable
-            || !kb_regs_empty[write_tenant_wr1];
-      end else begin
-        epoch_busy_error_wr1 = sched_regs_flip_pending[write_tenant_wr1];
-      end
-    end
   end
 
-  assign write_error_wr1 = write_static_error_wr1 || active_set_error_wr1
-      || reserve_busy_error_wr1 || reserve_short_error_wr1 || epoch_busy_error_wr1
-      || overlap_wr1 != '0;
+  assign write_error_wr1 = write_static_error_wr1 || reserve_sum_error_wr1 || region_end_error_wr1
+      || reserve_busy_error_wr1 || reserve_short_error_wr1 || overlap_wr1 != '0
+      || active_set_error_wr1[flip_now_wr1] || epoch_busy_error_wr1[flip_now_wr1];
   assign commit_wr1 = write_valid_wr1 && !write_error_wr1;
 
   // WRITE RESPONSE
@@ -566,12 +587,32 @@ module pac_regs
       increment[CountUpdateSlot] = slot_event_q && int'(slot_tenant_q) == tenant;
     end
 
+    // The high word steps one cycle after the low word wraps. Until then the true high
+    // word is the register plus count_carry_q, which the read side adds back.
     for (genvar kind = 0; kind < CountKinds; kind++) begin : g_kind
+      logic [ CountLowWidth-1:0] count_low;
+      logic [CountHighWidth-1:0] count_high;
+
+      assign count_low  = count_q[tenant][kind][CountLowWidth-1:0];
+      assign count_high = count_q[tenant][kind][CounterWidth-1:CountLowWidth];
+
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          count_q[tenant][kind] <= '0;
-        end else if (increment[kind]) begin
-          count_q[tenant][kind] <= count_q[tenant][kind] + 1'b1;
+          count_q[tenant][kind][CountLowWidth-1:0] <= '0;
+          count_carry_q[tenant][kind] <= 1'b0;
+        end else begin
+          if (increment[kind]) begin
+            count_q[tenant][kind][CountLowWidth-1:0] <= count_low + 1'b1;
+          end
+          count_carry_q[tenant][kind] <= increment[kind] && count_low == '1;
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          count_q[tenant][kind][CounterWidth-1:CountLowWidth] <= '0;
+        end else if (count_carry_q[tenant][kind]) begin
+          count_q[tenant][kind][CounterWidth-1:CountLowWidth] <= count_high + 1'b1;
         end
       end
     end
@@ -584,6 +625,7 @@ module pac_regs
   logic            [AxilDataWidth-1:0] read_data_rd1;
   logic                                read_error_rd1;
   logic            [ CounterWidth-1:0] read_count_rd1;
+  logic                                read_carry_rd1;
   pac_tenant_cfg_t                     read_tenant_cfg_rd1;
   pac_epoch_cfg_t                      read_epoch_cfg_rd1;
   logic            [  TenantWidth-1:0] read_tenant_rd1;
@@ -618,9 +660,11 @@ module pac_regs
 
   always_comb begin
     read_count_rd1 = '0;
+    read_carry_rd1 = 1'b0;
     for (int kind = 0; kind < CountKinds; kind++) begin
       if (int'(read_address_q.counter) == kind) begin
         read_count_rd1 = count_q[read_tenant_rd1][kind];
+        read_carry_rd1 = count_carry_q[read_tenant_rd1][kind];
       end
     end
   end
@@ -676,25 +720,30 @@ module pac_regs
         end
       end
       RegCountLow: read_data_rd1 = read_count_rd1[CountLowWidth-1:0];
-      RegCountHigh: read_data_rd1 = AxilDataWidth'(count_shadow_q);
+      RegCountHigh: begin
+        read_data_rd1 = AxilDataWidth'(count_shadow_q + CountHighWidth'(count_shadow_carry_q));
+      end
       default: read_error_rd1 = 1'b1;
     endcase
   end
 
   // READ RESPONSE
-  // A LO read takes HI into the shadow in the same cycle, so LO then HI never tears.
+  // A LO read takes HI into the shadow in the same cycle, so LO then HI never tears. The
+  // pending carry is kept beside it and added when HI is read.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s_axil_rvalid  <= 1'b0;
-      s_axil_rdata   <= '0;
-      s_axil_rresp   <= RespOkay;
-      count_shadow_q <= '0;
+      s_axil_rvalid        <= 1'b0;
+      s_axil_rdata         <= '0;
+      s_axil_rresp         <= RespOkay;
+      count_shadow_q       <= '0;
+      count_shadow_carry_q <= 1'b0;
     end else if (read_pending_q) begin
       s_axil_rvalid <= 1'b1;
       s_axil_rdata  <= read_data_rd1;
       s_axil_rresp  <= read_error_rd1 ? RespSlverr : RespOkay;
       if (read_address_q.name == RegCountLow) begin
-        count_shadow_q <= read_count_rd1[CounterWidth-1:CountLowWidth];
+        count_shadow_q       <= read_count_rd1[CounterWidth-1:CountLowWidth];
+        count_shadow_carry_q <= read_carry_rd1;
       end
     end else if (s_axil_rready) begin
       s_axil_rvalid <= 1'b0;

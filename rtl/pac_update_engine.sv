@@ -102,8 +102,10 @@ module pac_update_engine
   logic                                              issued_valid_q;
   logic                                              issued_granted_q;
   logic                                              issued_control_q;
-  pac_update_t                                       issued_command_q;
+  pac_control_e                                      issued_control_kind_q;
+  pac_update_t                                       issued_command_q;  // OpNone without a slot
   logic           [   RowDataWidth-1:0]              issued_row_data_q;
+  logic                                              issue_control_up2;
   pac_update_t                                       issue_command_up2;
   logic           [   RowDataWidth-1:0]              issue_row_data_up2;
 
@@ -280,12 +282,14 @@ module pac_update_engine
   end
 
   assign command_drop_up2 = command_valid_up2 && command_error_up2 != '0;
-  assign issue_load_up2   = command_valid_up2 && command_error_up2 == '0 && !issued_valid_q;
+  assign issue_load_up2 = command_valid_up2 && command_error_up2 == '0 && !issued_valid_q;
 
   // ISSUE
+  assign issue_control_up2 = staged_header.opcode inside {OpEpochFlip, OpFence};
+
   always_comb begin
     issue_command_up2 = '0;
-    issue_command_up2.opcode = staged_header.opcode;
+    issue_command_up2.opcode = issue_control_up2 ? OpNone : staged_header.opcode;
     issue_command_up2.tenant = staged_header.tenant;
     issue_row_data_up2 = '0;
     case (staged_header.opcode)
@@ -319,22 +323,28 @@ module pac_update_engine
     endcase
   end
 
+  // upd_command is these flops alone, because the RAM controls downstream decode its
+  // opcode late in the cycle. A retired slot command clears the opcode here instead of
+  // through a gate on the port.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      issued_valid_q   <= 1'b0;
-      issued_granted_q <= 1'b0;
-      issued_control_q <= 1'b0;
-      issued_command_q <= '0;
+      issued_valid_q        <= 1'b0;
+      issued_granted_q      <= 1'b0;
+      issued_control_q      <= 1'b0;
+      issued_control_kind_q <= ControlFence;
+      issued_command_q      <= '0;
     end else if (issue_load_up2) begin
-      issued_valid_q   <= 1'b1;
-      issued_granted_q <= 1'b0;
-      issued_control_q <= staged_header.opcode inside {OpEpochFlip, OpFence};
-      issued_command_q <= issue_command_up2;
+      issued_valid_q        <= 1'b1;
+      issued_granted_q      <= 1'b0;
+      issued_control_q      <= issue_control_up2;
+      issued_control_kind_q <= (staged_header.opcode == OpEpochFlip) ? ControlFlip : ControlFence;
+      issued_command_q      <= issue_command_up2;
     end else if (upd_sched_slot_request && sched_upd_slot_grant_sc0) begin
       issued_granted_q <= 1'b1;
     end else if (issued_granted_q && bm_upd_retire) begin
-      issued_valid_q   <= 1'b0;
-      issued_granted_q <= 1'b0;
+      issued_valid_q          <= 1'b0;
+      issued_granted_q        <= 1'b0;
+      issued_command_q.opcode <= OpNone;
     end else if (upd_sched_control_valid && sched_upd_control_ready) begin
       issued_valid_q <= 1'b0;
     end
@@ -350,16 +360,10 @@ module pac_update_engine
   assign upd_sched_slot_request = issued_valid_q && !issued_control_q && !issued_granted_q;
   assign upd_sched_slot_tenant = issued_command_q.tenant;
   assign upd_sched_control_valid = issued_valid_q && issued_control_q;
-  assign upd_sched_control_kind = (issued_command_q.opcode == OpEpochFlip) ? ControlFlip
-      : ControlFence;
+  assign upd_sched_control_kind = issued_control_kind_q;
   assign upd_sched_control_tenant = issued_command_q.tenant;
 
-  always_comb begin
-    upd_command = issued_command_q;
-    if (!issued_valid_q || issued_control_q) begin
-      upd_command.opcode = OpNone;
-    end
-  end
+  assign upd_command = issued_command_q;
   assign upd_row_data = issued_row_data_q;
 
   // ERROR REPORTS
