@@ -301,6 +301,100 @@ module pac_key_buffer_checker
   ) - 2)'(0)}))
   else $error("update marker or empty slot carries fields");
 
+  // LIST ORDER
+  // Entries are stamped as they join a list, and a pass takes the entry of its
+  // list with the oldest stamp.
+  localparam int StampWidth = 32;
+
+  logic [StampWidth-1:0] stamp_q;
+  logic [StampWidth-1:0] shadow_stamp[Entries];
+  logic                  pop_oldest;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stamp_q <= '0;
+    end else begin
+      stamp_q <= stamp_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ig_kb_push_ig1) begin
+      shadow_stamp[alloc_entry_ig1] <= stamp_q;
+    end
+    if (recirculate_rb0) begin
+      shadow_stamp[entry_rb0] <= stamp_q;
+    end
+  end
+
+  always_comb begin
+    pop_oldest = 1'b1;
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (shadow_state[entry] == pop_state && shadow_tenant[entry] == sched_grant_tenant_sc0
+          && shadow_stamp[entry] < shadow_stamp[pop_entry_sc0]) begin
+        pop_oldest = 1'b0;
+      end
+    end
+  end
+
+  a_pop_oldest :
+  assert property (pop_sc0 |-> pop_oldest)
+  else $error("entry %0d popped ahead of an older entry of its list", pop_entry_sc0);
+
+  // CONSERVATION
+  // Free entries, listed entries and entries in flight add up to the buffer.
+  logic [SumWidth-1:0] listed_total;
+  logic [SumWidth-1:0] flight_total;
+
+  always_comb begin
+    listed_total = '0;
+    flight_total = '0;
+    for (int list = 0; list < 2 * Tenants; list++) begin
+      listed_total += SumWidth'(list_count_q[list]);
+    end
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (shadow_state[entry] == EntryFlight) begin
+        flight_total += 1'b1;
+      end
+    end
+  end
+
+  a_conservation :
+  assert property (SumWidth'(free_entries) + listed_total + flight_total == SumWidth'(Entries))
+  else
+    $error(
+        "%0d free, %0d listed and %0d in flight entries", free_entries, listed_total, flight_total
+    );
+
+  // BUDGET EXACT
+  // The admission flag equals the budget of the specification, from the counts
+  // of this cycle and the settings registered in the cycle before.
+  for (genvar tenant = 0; tenant < Tenants; tenant++) begin : g_budget
+    logic signed [13:0] limit_room;
+    logic signed [13:0] pooled_room;
+    logic               budget_positive;
+
+    always_comb begin
+      limit_room  = 14'(limit_prev[tenant]) - 14'(occupancy_q[tenant]);
+      pooled_room = pool_prev - shared_used_signed;
+      if (occupancy_q[tenant] < reserve_prev[tenant]) begin
+        pooled_room += 14'(reserve_prev[tenant]) - 14'(occupancy_q[tenant]);
+      end
+      budget_positive = limit_room > 0 && pooled_room > 0;
+    end
+
+    a_budget_exact :
+    assert property (active_prev |-> kb_ig_budget_ok[tenant] == budget_positive)
+    else
+      $error(
+          "tenant %0d admission flag %0b, budget rooms %0d and %0d",
+          tenant,
+          kb_ig_budget_ok[tenant],
+          limit_room,
+          pooled_room
+      );
+  end
+
   // RESET
   // Checked from the second cycle of reset, because a reset that is low from
   // time zero reaches the flops only at the first clock edge in simulation.

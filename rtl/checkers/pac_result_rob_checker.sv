@@ -228,6 +228,91 @@ module pac_result_rob_checker
   assert property (result_tvalid && !result_tready |=> $stable(result_tdata))
   else $error("result_tdata changed while stalled");
 
+  // PORT ORDER
+  // Results are numbered per source in allocation order, and a transfer is
+  // told apart by its source field. It must carry the oldest result of that
+  // source not yet sent, read from its slot before.
+  localparam int SeqWidth = RobSlotWidth + 1;
+  localparam int SeqDepth = 2 * RobSlots;
+
+  logic        [    Sources-1:0][SeqWidth-1:0] read_seq;
+  logic        [    Sources-1:0][SeqWidth-1:0] leave_seq;
+  logic        [ResultWidth-1:0]               seq_data      [Sources][SeqDepth];
+  logic        [   SeqWidth-1:0]               fill_seq;
+  logic                                        source_tagged;
+  pac_result_t                                 output_result;
+  logic        [SourceWidth-1:0]               output_source;
+
+  assign fill_seq = read_seq[fill_source_rb0] + SeqWidth'(RobSlotWidth'(
+      fill_slot_rb0 - read_seq[fill_source_rb0][RobSlotWidth-1:0]));
+  assign output_result = pac_result_t'(result_tdata);
+  assign output_source = output_result.source;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_seq      <= '0;
+      leave_seq     <= '0;
+      source_tagged <= 1'b1;
+    end else begin
+      for (int source = 0; source < Sources; source++) begin
+        if (read_rb1[source]) begin
+          read_seq[source] <= read_seq[source] + 1'b1;
+        end
+        if (output_fire && output_source == SourceWidth'(source)) begin
+          leave_seq[source] <= leave_seq[source] + 1'b1;
+        end
+      end
+      if (fill_rb0 && bm_complete_rb0.result.source != fill_source_rb0) begin
+        source_tagged <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_rb0) begin
+      seq_data[fill_source_rb0][fill_seq] <= bm_complete_rb0.result;
+    end
+  end
+
+  a_leave_oldest :
+  assert property (output_fire && source_tagged |-> leave_seq[output_source] != read_seq[output_source]
+      && result_tdata == seq_data[output_source][leave_seq[output_source]])
+  else
+    $error(
+        "source %0d sent %h, oldest unsent is %h",
+        output_source,
+        result_tdata,
+        seq_data[output_source][leave_seq[output_source]]
+    );
+
+  // SERVICE BOUND
+  // With the port ready in every cycle, the oldest unsent result of a source
+  // leaves within Sources + 1 cycles once it is filled.
+  localparam int ServiceBound = Sources + 1;
+  localparam int ServiceWidth = 4;
+
+  for (genvar source = 0; source < Sources; source++) begin : g_service
+    logic                    head_ready;
+    logic [ServiceWidth-1:0] service_wait;
+
+    assign head_ready = leave_seq[source] != read_seq[source] || model_head_filled[source];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        service_wait <= '0;
+      end else if (!head_ready || !result_tready
+                   || (output_fire && output_source == SourceWidth'(source))) begin
+        service_wait <= '0;
+      end else if (service_wait != '1) begin
+        service_wait <= service_wait + 1'b1;
+      end
+    end
+
+    a_service_bound :
+    assert property (source_tagged |-> service_wait < ServiceWidth'(ServiceBound))
+    else $error("source %0d oldest result waited %0d ready cycles", source, service_wait);
+  end
+
 endmodule
 
 bind pac_result_rob pac_result_rob_checker u_checker (.*);
