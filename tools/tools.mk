@@ -49,3 +49,43 @@ tools-versions:
 SYNTH_COMMAND := gatesyn
 synth_run = SYNTH_THREADS=$$(nproc) TMPDIR=/tmp $(SYNTH_COMMAND) tools/synth.tcl $(1) $(2) > $(2).log 2>&1 || { tail -20 $(2).log; exit 1; }
 synth_summary = grep -h 'FLOW-040' $(1).log; cat $(1)/results.txt; awk -f tools/worst_paths.awk $(1)/endpoints.txt | sort -k2 -n > $(1)/worst_by_unit.txt; cat $(1)/worst_by_unit.txt
+
+# LAYOUT
+# Synthesis of a layout block at the slow corner, its reference for the
+# equivalence check, and the router that OpenROAD-flow-scripts runs.
+PNR_SYNTH_COMMAND := gatesyn
+PNR_ROUTER := laypnr
+PNR_EQ_COMMAND := eqcheck
+PNR_THREADS ?= 3
+PNR_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+PNR_LIBS = $(addprefix $(PNR_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+	asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+	asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+	fakeram7_2048x39.lib fakeram7_256x256.lib fakeregfile_128x64.lib)
+PNR_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+PNR_FLOW_TOOLS = OPENROAD_EXE=$(shell command -v $(PNR_ROUTER))
+
+# $(call pnr_synth_run,TOP,FILE_LIST,SDC,OUTPUT_DIR,PARAMETERS)
+# Registers keep the polarity of the RTL, so that the equivalence check can pair them.
+pnr_synth_run = TMPDIR=/tmp $(PNR_SYNTH_COMMAND) --top $(1) $(addprefix --lib ,$(PNR_LIBS)) \
+	$(foreach pattern,$(PNR_DONT_USE),--dont-use '$(pattern)') --sdc $(3) --same-polarity \
+	--threads $(PNR_THREADS) $(addprefix -G ,$(5)) --stages $(4)/stages --stat $(4)/cells.txt \
+	-o $(4)/netlist.v -f $(2) > $(4)/synth.log 2>&1 || { tail -20 $(4)/synth.log; exit 1; }
+
+# $(call pnr_ref_run,TOP,FILE_LIST,OUTPUT_DIR,PARAMETERS)
+pnr_ref_run = $(PNR_SYNTH_COMMAND) ref --top $(1) $(addprefix --lib ,$(PNR_LIBS)) $(addprefix -G ,$(4)) \
+	--findings $(3)/findings.txt -o $(3)/ref.v -f $(2) > $(3)/ref.log 2>&1 || { tail -20 $(3)/ref.log; exit 1; }
+
+# $(call pnr_eqcheck_run,TOP,REFERENCE_DIR,NETLIST,STAGES_DIR,WORK_DIR)
+pnr_eqcheck_run = bash tools/pnr_eqcheck.sh $(1) $(2) $(3) $(4) $(5) $(PNR_LIBS)
+
+# GATE-LEVEL SIMULATION
+# The netlist runs from X with the platform's RVT cell models, without their
+# specify blocks.
+PNR_CELL_MODEL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+PNR_CELL_MODELS = $(wildcard $(PNR_CELL_MODEL_DIR)/*_RVT_*.v) $(PNR_CELL_MODEL_DIR)/empty.v
+
+# $(call gate_sim_run,FILE_LIST,TOP,SEED,PLUSARGS,LOG)
+gate_sim_run = $(SIM_COMMAND) sim --timescale 1ns/1ps --seed $(3) -f $(1) --top $(2) -nospecify $(4) > $(5) 2>&1
+
+PNR_TOOL_COMMANDS = $(PNR_SYNTH_COMMAND) $(PNR_ROUTER) $(PNR_EQ_COMMAND) $(SIM_COMMAND)
