@@ -15,6 +15,20 @@ VLT_RUN = @DIR@/V@TOP@ +verilator+seed+@SEED@ @OPTIONS@ @PLUSARGS@
 VLT_V6 := -DPAC_V6
 VLT_RANDOM_START := +verilator+rand+reset+2
 
+# COVERAGE
+# Line coverage gives a point to every block, case item and arm of an if with an else, and
+# a branch point to each direction of an if without an else and each arm of a ?:. The C++
+# is compiled at -O1 because the builds take far longer than the short coverage runs.
+VLT_COVERAGE := verilator_coverage
+VLT_COV_BUILD_JOBS ?= 4
+VLT_COV_BUILD = $(VERILATOR) --binary --timing --assert -O3 -CFLAGS -O1 --timescale 1ns/1ps \
+	--x-assign unique --x-initial unique --coverage-line --coverage-user -j $(VLT_COV_BUILD_JOBS) \
+	-Mdir @DIR@ -f @FILES@ --top-module @TOP@ @OPTIONS@
+VLT_COV_RUN = @DIR@/V@TOP@ +verilator+seed+@SEED@ +verilator+coverage+file+@DATA@ @OPTIONS@ @PLUSARGS@
+VLT_COV_MERGE = $(VLT_COVERAGE) --write @OUTPUT@ @INPUTS@
+VLT_COV_ANNOTATE = $(VLT_COVERAGE) --annotate @DIR@ --annotate-min 1 @INPUT@
+VLT_COV_RANK = $(VLT_COVERAGE) --rank @INPUTS@
+
 # LINT
 SLANG := slang
 VLT_LINT = $(VERILATOR) --lint-only -Wall
@@ -76,8 +90,8 @@ pnr_synth_run = TMPDIR=/tmp $(PNR_SYNTH_COMMAND) --top $(1) $(addprefix --lib ,$
 pnr_ref_run = $(PNR_SYNTH_COMMAND) ref --top $(1) $(addprefix --lib ,$(PNR_LIBS)) $(addprefix -G ,$(4)) \
 	--findings $(3)/findings.txt -o $(3)/ref.v -f $(2) > $(3)/ref.log 2>&1 || { tail -20 $(3)/ref.log; exit 1; }
 
-# $(call pnr_eqcheck_run,TOP,REFERENCE_DIR,NETLIST,STAGES_DIR,WORK_DIR)
-pnr_eqcheck_run = bash tools/pnr_eqcheck.sh $(1) $(2) $(3) $(4) $(5) $(PNR_LIBS)
+# $(call pnr_equivalence_run,TOP,REFERENCE_DIR,NETLIST,STAGES_DIR,WORK_DIR)
+pnr_equivalence_run = bash tools/pnr_eqcheck.sh $(1) $(2) $(3) $(4) $(5) $(PNR_LIBS)
 
 # GATE-LEVEL SIMULATION
 # The netlist runs from X with the platform's RVT cell models, without their
