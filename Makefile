@@ -57,6 +57,100 @@ synth: rtl/pac_v4.f syn/pac_top.sdc
 	$(call synth_run,rtl/pac_v4.f,$(BUILD_DIR)/synth/v4)
 	@$(call synth_summary,$(BUILD_DIR)/synth/v4)
 
+# LAYOUT, REDUCED SIZES, WC AND BC CORNERS
+# Each unit is synthesized, placed and routed by OpenROAD-flow-scripts from
+# syn/config.mk, checked from the flow's reports and proved equal to its RTL.
+# The reduced pac_top is synthesized whole for one gate-level test.
+PNR_DIR := $(BUILD_DIR)/pnr
+PNR_UNITS ?= pac_pass_sched pac_key_select pac_index_stage pac_spill_table pac_bucket_match \
+	pac_update_engine
+PNR_PARAMETERS := BUCKET_ROWS=512 INDEX_DEPTH=8192 ROB_SLOTS=128
+PNR_CORES ?= 3
+PNR_BLOCKS := $(foreach variant,$(VARIANTS),$(addprefix $(variant)/,$(PNR_UNITS)))
+PNR_RTL := $(wildcard rtl/*.f rtl/*.sv rtl/common/*.sv)
+PNR_FLOW_FILES := syn/config.mk syn/pac_unit.sdc syn/pac_top.sdc syn/pnr/floorplan.tcl \
+	syn/pnr/signoff_report.tcl
+PNR_GATE_TEST := single_tenant
+PNR_GATE_SEED := 35
+
+pnr_unit = $(notdir $(1))
+pnr_variant = $(patsubst %/,%,$(dir $(1)))
+pnr_sdc = syn/$(if $(filter pac_top,$(1)),pac_top,pac_unit).sdc
+pnr_parameters = $(foreach pair,$(PNR_PARAMETERS),$(if $(shell grep -Eqs \
+	'^\s*parameter\s+(int\s+)?(unsigned\s+)?$(firstword $(subst =, ,$(pair)))\b' rtl/$(1).sv && echo yes),$(pair)))
+
+.PHONY: pnr pnr-blocks pnr-gate pnr-tools
+.PRECIOUS: $(PNR_DIR)/%/synth/netlist.v $(PNR_DIR)/%/reference/ref.v $(PNR_DIR)/%/flow/done
+
+pnr:
+	@status=0; $(MAKE) --no-print-directory -k pnr-blocks pnr-gate || status=1; \
+	python3 syn/pnr/check_reports.py --summary $(addprefix $(PNR_DIR)/,$(PNR_BLOCKS)) || status=1; \
+	echo "gate-level v4/pac_top: $$(cat $(PNR_DIR)/gate/result.txt 2>/dev/null || echo not run)"; \
+	grep -qx pass $(PNR_DIR)/gate/result.txt 2>/dev/null || status=1; exit $$status
+
+pnr-blocks: $(foreach block,$(PNR_BLOCKS),$(PNR_DIR)/$(block)/signoff.json \
+	$(PNR_DIR)/$(block)/equivalence/result.txt)
+
+pnr-gate: $(PNR_DIR)/gate/result.txt
+
+pnr-tools:
+	@for command in $(PNR_TOOL_COMMANDS) python3; do \
+	  command -v $$command >/dev/null || { echo "pnr: $$command not found on PATH" >&2; exit 1; }; \
+	done
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "pnr: no OpenROAD-flow-scripts in FLOW_HOME" >&2; exit 1; }
+
+$(PNR_DIR)/%/synth/netlist.v: $(PNR_RTL) syn/pac_unit.sdc syn/pac_top.sdc | pnr-tools
+	@rm -rf $(@D) && mkdir -p $(@D)
+	$(call pnr_synth_run,$(call pnr_unit,$*),rtl/pac_$(call pnr_variant,$*).f,$(call pnr_sdc,$(call \
+	  pnr_unit,$*)),$(@D),$(call pnr_parameters,$(call pnr_unit,$*)))
+
+$(PNR_DIR)/%/reference/ref.v: $(PNR_RTL) | pnr-tools
+	@rm -rf $(@D) && mkdir -p $(@D)
+	$(call pnr_ref_run,$(call pnr_unit,$*),rtl/pac_$(call pnr_variant,$*).f,$(@D),$(call \
+	  pnr_parameters,$(call pnr_unit,$*)))
+
+$(PNR_DIR)/%/flow/done: $(PNR_DIR)/%/synth/netlist.v $(PNR_FLOW_FILES)
+	@rm -rf $(@D) && mkdir -p $(@D)
+	env MAKEFLAGS= make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+	  PAC_UNIT=$(call pnr_unit,$*) PAC_VARIANT=$(call pnr_variant,$*) PAC_NETLIST=$(abspath $<) \
+	  WORK_HOME=$(abspath $(@D)) NUM_CORES=$(PNR_CORES) $(PNR_FLOW_TOOLS) finish \
+	  > $(@D)/flow.log 2>&1 || { tail -20 $(@D)/flow.log; exit 1; }
+	@touch $@
+
+$(PNR_DIR)/%/signoff.json: $(PNR_DIR)/%/flow/done syn/pnr/check_reports.py
+	python3 syn/pnr/check_reports.py --flow-dir $(PNR_DIR)/$*/flow \
+	  --design $(call pnr_unit,$*)_$(call pnr_variant,$*) --block $* --out $@
+
+$(PNR_DIR)/%/equivalence/result.txt: $(PNR_DIR)/%/flow/done $(PNR_DIR)/%/reference/ref.v
+	$(call pnr_equivalence_run,$(call pnr_unit,$*),$(PNR_DIR)/$*/reference,$(PNR_DIR)/$*/flow/results/asap7/$(call \
+	  pnr_unit,$*)_$(call pnr_variant,$*)/base/6_final.v,$(PNR_DIR)/$*/synth/stages,$(@D))
+
+# The testbench sets the sizes as parameters of pac_top, so the netlist gets them
+# back, without effect.
+$(PNR_DIR)/gate/result.txt: $(PNR_DIR)/v4/pac_top/synth/netlist.v syn/pnr/pac_gate_reset_check.sv \
+	$(wildcard dv/tb/*)
+	@rm -f $@ && mkdir -p $(@D)
+	parameters=$$(echo $(call pnr_parameters,pac_top) | sed -E 's/([A-Z_]+)=([0-9]+)/parameter int \1 = \2,/g; s/,$$//'); \
+	  sed "0,/^module pac_top(/s//module pac_top #($$parameters) (/" $< > $(@D)/pac_top_gates.v
+	{ grep -v '^-f rtl/' dv/tb/tb_files.f; echo dv/tb/tb_top_reduced.sv; cat $(MACRO_LIST); \
+	  echo syn/pnr/pac_gate_reset_check.sv; echo $(PNR_CELL_MODELS) | tr ' ' '\n'; \
+	  echo $(@D)/pac_top_gates.v; } > $(@D)/files.f
+	$(call gate_sim_run,$(@D)/files.f,tb_top_reduced,$(PNR_GATE_SEED),+TEST=$(PNR_GATE_TEST) \
+	  +seed=$(PNR_GATE_SEED),$(@D)/sim.log) || { tail -20 $(@D)/sim.log; echo fail > $@; exit 1; }
+	@grep -q 'TEST PASSED tb_top_reduced $(PNR_GATE_TEST)' $(@D)/sim.log && \
+	  grep -Eq 'gate reset check: [1-9][0-9]* cycles after reset checked, 0 with' $(@D)/sim.log && \
+	  echo pass > $@ || { echo fail > $@; exit 1; }
+
 # PLANTED FAULTS
 mutants:
 	bash dv/mutants/run.sh
+
+# COVERAGE
+# Line, branch and cover-point coverage in Verilator over the tests of dv/coverage/tests.txt.
+COV_DIR ?= $(BUILD_DIR)/coverage
+COV_JOBS ?= $(shell nproc)
+export VLT_COV_BUILD VLT_COV_RUN VLT_COV_MERGE VLT_COV_ANNOTATE VLT_COV_RANK COV_DIR COV_JOBS
+
+.PHONY: coverage
+coverage:
+	python3 dv/coverage/run_coverage.py

@@ -126,3 +126,44 @@ Timing hazards
 - The scheduler loop: grant, list pop and next eligibility in one cycle. The key buffer keeps registered nonempty flags computed from next-state counts.
 - The spill select over 64 entries is a pipelined compare tree over priority and rule index, fed by a registered copy of the key.
 - The bank output muxes where a bank is several macros deep.
+- The reorder buffer's 2,048-way ready select per head, which feeds only the registered head ready bit, and the slot decode at RB0, which sets one of 8,192 ready bits.
+- The 16-way row select of each reorder RAM, which is registered.
+
+Layout
+------
+
+We lay out the block on ASAP7 unit by unit with ``make pnr``, at reduced sizes (``BUCKET_ROWS`` 512, ``INDEX_DEPTH`` 8192, ``ROB_SLOTS`` 128). At these sizes the whole V4 ``pac_top`` synthesizes to about 170,000 cells, far more than one layout run takes comfortably, and the spill table alone is 72,000 cells in V4 and 143,000 in V6.
+
+Each unit is synthesized on its own at the slow corner, then placed and routed by OpenROAD-flow-scripts from ``syn/config.mk`` and timed at the WC and BC corners at 450 MHz. The fakeram macros of the index stage and bucket match keep a 2 um halo. The key select and update engine have more port bits than the edge of a die sized by their cells can hold, so their die is sized by the pins instead.
+
+Unit ports take the budget of a top-level port: maximum delays of 30 % of the period, minimum delays of 5 % on inputs and 2 % on outputs (``syn/pac_unit.sdc``). The delays count from the clock at a register of the unit, because the other end of each port is a register of another unit on the same clock tree. A path that crosses units is therefore timed in two halves, each within its budget, and as a whole only in the synthesis of ``pac_top``.
+
+A unit passes when every net is routed, the router reports no DRC violation, no setup or hold slack is negative at either corner, every port has separate minimum and maximum delays and the routed netlist is proved equal to the RTL. Hold repair aims 20 ps above zero, because hold repaired on estimated wires was missed by a few picoseconds once the routed wires were extracted.
+
+=====================  =======  =========  ========  =======  ========  =======  ========  ===  ===========
+Unit                   Cells    Area um2   WC setup  WC hold  BC setup  BC hold  Unrouted  DRC  Equivalence
+=====================  =======  =========  ========  =======  ========  =======  ========  ===  ===========
+V4 pac_pass_sched        3,860        498     115.9     59.7     488.4     19.5         0    0  proved
+V4 pac_key_select        9,811      1,039     442.0     51.2     971.1     11.5         0    0  proved
+V4 pac_index_stage       3,011     13,897   1,140.5     41.1   1,308.1     16.7         0    0  proved
+V4 pac_spill_table     110,376     13,689     824.3     45.6   1,166.9     15.5         0    0  proved
+V4 pac_bucket_match     22,151     47,261     639.7     35.7     786.9     16.0         0    0  proved
+V4 pac_update_engine    20,272      2,403     717.7     77.2     779.6     14.3         0    0  proved
+V6 pac_pass_sched        3,879        498     128.8     53.0     494.0     19.1         0    0  proved
+V6 pac_key_select       16,026      1,740     496.7     40.1     990.6     13.6         0    0  proved
+V6 pac_index_stage       5,333     14,172   1,110.6     35.5   1,301.2     17.6         0    0  proved
+V6 pac_spill_table     216,285     26,412     841.3     59.5   1,178.3     16.4         0    0  proved
+V6 pac_bucket_match     23,751     47,456     717.2     33.5     787.1     15.1         0    0  proved
+V6 pac_update_engine    19,820      2,381     722.7     73.6     781.6     17.6         0    0  proved
+=====================  =======  =========  ========  =======  ========  =======  ========  ===  ===========
+
+Slacks are in picoseconds after extraction of the routed wires, all from ``make pnr``. Cells and area count the port, clock and hold buffers of the layout, and the area includes the 4 and 16 macros of the index stage and bucket match. Most of the growth over synthesis is hold buffers, and port buffers in the key select. The clock uncertainty of 50 ps also applies to hold, and the spill table alone takes 34,000 (V4) and 61,000 (V6) hold buffers.
+
+The reduced V4 ``pac_top`` netlist from synthesis runs the top-level test ``single_tenant`` (seed 35) with the platform's cell models, every register starting unknown. A bound checker requires each handshake output, ``key_xoff`` and ``irq`` to be known on every cycle after reset release. The test passed, and 9,944 cycles were checked (``make pnr``).
+
+What was not run:
+
+- ``pac_key_buffer``, ``pac_ingress``, ``pac_result_rob``, ``pac_regs`` and ``pac_counters`` are not laid out yet. They run with ``make pnr PNR_UNITS="pac_key_buffer pac_ingress pac_result_rob pac_regs pac_counters"``.
+- No unit was laid out at full size, and ``pac_top`` was not laid out whole.
+- The routed netlists were proved equal to the RTL but not simulated, and the gate-level test ran on the V4 synthesis netlist only.
+- The layouts were checked by the router's own DRC. No separate DRC or LVS deck was run on the GDS.

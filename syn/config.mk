@@ -1,0 +1,58 @@
+PAC_SYN_DIR := $(abspath $(dir $(DESIGN_CONFIG)))
+
+# BLOCK
+# The pnr rules of the Makefile give the top module, the variant and its netlist.
+ifeq ($(strip $(PAC_UNIT)),)
+  $(error PAC_UNIT is not set)
+endif
+ifeq ($(strip $(PAC_NETLIST)),)
+  $(error PAC_NETLIST is not set)
+endif
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(PAC_UNIT)
+export DESIGN_NICKNAME = $(PAC_UNIT)_$(PAC_VARIANT)
+export SYNTH_NETLIST_FILES = $(PAC_NETLIST)
+ifeq ($(PAC_UNIT),pac_top)
+  export SDC_FILE = $(PAC_SYN_DIR)/pac_top.sdc
+else
+  export SDC_FILE = $(PAC_SYN_DIR)/pac_unit.sdc
+endif
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+
+# MACROS
+PAC_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(PAC_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PAC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# FLOORPLAN
+# Utilization counts the macros too, and the banks of fakeram need room
+# between them for the wide read buses.
+PAC_MACRO_UNITS = pac_index_stage pac_bucket_match pac_key_buffer pac_top
+ifneq ($(filter $(PAC_UNIT),$(PAC_MACRO_UNITS)),)
+  export CORE_UTILIZATION ?= 40
+  export PLACE_DENSITY ?= 0.60
+else
+  export CORE_UTILIZATION ?= 50
+  export PLACE_DENSITY ?= 0.65
+endif
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+
+# TIMING REPAIR
+# Hold is repaired on estimated wires, and the spill table missed it at BC by
+# up to 2.4 ps once its routed wires were extracted, so the repair aims 20 ps
+# above zero.
+export HOLD_SLACK_MARGIN = 20
+
+export PRE_FLOORPLAN_TCL = $(PAC_SYN_DIR)/pnr/floorplan.tcl
+
+# REPORTS
+export POST_FINAL_REPORT_TCL = $(PAC_SYN_DIR)/pnr/signoff_report.tcl
