@@ -1,8 +1,10 @@
 package pac_tb_builder_pkg;
   import pac_tb_rule_pkg::*;
 
+  // key selection modes
   localparam int TbMethodMsb = 0;
-  localparam int TbMethodGain = 1;
+  localparam int TbMethodGain = 1;          // equation 5 as published
+  localparam int TbMethodReplicaGain = 2;   // equation 5 on replica counts, chosen bit by bit
   localparam int TbSelectSpace = 2 * TbAddrWidth;
   localparam int TbChainSlots = TbMaxChain * TbSlots;
   localparam int TbPackWindow = 16;         // recent rows searched when packing
@@ -37,6 +39,7 @@ package pac_tb_builder_pkg;
     int method;
     int rule_count;
     int subtables;                          // non-empty index entries
+    int largest_subtable;                   // rules, before overflow goes to the spill
     int chains;                             // distinct chains after sharing
     int shared_rows;                        // rows that serve more than one chain
     int slots_used;
@@ -173,23 +176,127 @@ package pac_tb_builder_pkg;
     return value * $ln(value) / $ln(2.0);
   endfunction
 
-  // Equation 5 for one bit: fixed rules count once on their side, a wildcard counts on both sides and
-  // twice in the total.
-  function automatic real tb_gain(int zeros, int ones, int wilds);
+  // Equation 5 for one bit, with the weights of N0, N1 and the wildcard term already summed. The
+  // wildcard term counts on both sides and twice in the total.
+  function automatic real tb_gain(real zeros, real ones, real wilds);
     real total;
-    total = real'(zeros) + real'(ones) + 2.0 * real'(wilds);
+    total = zeros + ones + 2.0 * wilds;
     if (total <= 0.0) return 0.0;
-    return tb_xlog(total) / total - (tb_xlog(real'(zeros + wilds)) + tb_xlog(real'(ones + wilds)) +
-                                     2.0 * real'(wilds)) / total;
+    return tb_xlog(total) / total - (tb_xlog(zeros + wilds) + tb_xlog(ones + wilds) + 2.0 * wilds) / total;
+  endfunction
+
+  // Gain of every candidate bit over the whole set. A rule weighs 2^m, m being its wildcard bits among
+  // all candidate bits, and adds 2^(m-1) to the wildcard term of a bit it leaves open. The weights are
+  // kept unscaled, which a real holds up to m = 256.
+  function automatic void tb_gain_scores(const ref tb_rule_t rules[$], output real score[TbSelectSpace]);
+    real zero[TbSelectSpace];
+    real one[TbSelectSpace];
+    real wild[TbSelectSpace];
+    int count;
+    count = rules.size();
+    if (count > TbRuleIndexLimit) count = TbRuleIndexLimit;
+    tb_bit_states(rules);
+    foreach (zero[p]) begin
+      zero[p] = 0.0;
+      one[p] = 0.0;
+      wild[p] = 0.0;
+    end
+    for (int i = 0; i < count; i++) begin
+      int offset;
+      int open_bits;
+      real weight;
+      offset = i * TbSelectSpace;
+      open_bits = 0;
+      for (int p = 0; p < TbSelectSpace; p++) if (tb_bit_state[offset+p] == 8'd2) open_bits++;
+      weight = 2.0 ** open_bits;
+      for (int p = 0; p < TbSelectSpace; p++) begin
+        case (tb_bit_state[offset+p])
+          8'd0: zero[p] += weight;
+          8'd1: one[p] += weight;
+          default: wild[p] += weight / 2.0;
+        endcase
+      end
+    end
+    foreach (score[p]) score[p] = tb_gain(zero[p], one[p], wild[p]);
+  endfunction
+
+  // Ranking of two positions by gain. The reference leaves ties open, so the more significant bit
+  // goes first, as in the MSB key, and the destination before the source.
+  function automatic bit tb_gain_ahead(const ref real score[TbSelectSpace], input int left, input int right);
+    int left_bit;
+    int right_bit;
+    if (score[left] > score[right] + 1.0e-12) return 1'b1;
+    if (score[right] > score[left] + 1.0e-12) return 1'b0;
+    left_bit = left % TbAddrWidth;
+    right_bit = right % TbAddrWidth;
+    if (left_bit != right_bit) return left_bit > right_bit;
+    return left < right;
+  endfunction
+
+  // The bits with the highest gain, computed once over the whole set, half of them from each address.
+  // An odd width gives its last bit to the address whose next bit ranks higher. The key lists the
+  // chosen bits by rank, and the positions past the width continue the ranking.
+  function automatic void tb_select_gain(const ref tb_rule_t rules[$], input int width, output int selected[16]);
+    real score[TbSelectSpace];
+    int ranked[2][$];
+    int taken[2];
+    int chosen[$];
+    bit used[TbSelectSpace];
+    tb_gain_scores(rules, score);
+
+    // rank each address on its own
+    for (int field = 0; field < 2; field++) begin
+      for (int b = 0; b < TbAddrWidth; b++) begin
+        int p;
+        int at;
+        p = field * TbAddrWidth + b;
+        at = 0;
+        while (at < ranked[field].size() && tb_gain_ahead(score, ranked[field][at], p)) at++;
+        ranked[field].insert(at, p);
+      end
+    end
+
+    // half the width from each, the odd bit to the better next one
+    taken[0] = width / 2;
+    taken[1] = width / 2;
+    if (width % 2 == 1) begin
+      if (tb_gain_ahead(score, ranked[0][taken[0]], ranked[1][taken[1]])) taken[0]++;
+      else taken[1]++;
+    end
+    foreach (used[p]) used[p] = 1'b0;
+    for (int field = 0; field < 2; field++) begin
+      for (int n = 0; n < taken[field]; n++) begin
+        int at;
+        at = 0;
+        while (at < chosen.size() && tb_gain_ahead(score, chosen[at], ranked[field][n])) at++;
+        chosen.insert(at, ranked[field][n]);
+        used[ranked[field][n]] = 1'b1;
+      end
+    end
+
+    // the rest of the select fields
+    for (int i = 0; i < 16; i++) begin
+      if (i < width) begin
+        selected[i] = chosen[i];
+      end else begin
+        int next;
+        next = -1;
+        for (int p = 0; p < TbSelectSpace; p++) if (!used[p] && (next < 0 || tb_gain_ahead(score, p, next))) next = p;
+        selected[i] = next;
+        used[next] = 1'b1;
+      end
+    end
   endfunction
 
   // Greedy selection over the partition built so far. Every replica of a rule is one entry of its cell,
   // so a rule weighs as many times as it is replicated under the bits already chosen. A bit's gain is
-  // equation 5 per cell, weighted by cell size. Rules that pass the replication threshold leave the
-  // statistics because they will be spilled, and a bit is only taken while at most half the spill goes
-  // to such rules, because the gain alone would favour bits that push wide rules out of the cells.
-  function automatic void tb_select_gain(const ref tb_rule_t rules[$], input int width, input int threshold,
-                                         input int spill_limit, output int selected[16]);
+  // equation 5 per cell on replica counts, weighted by cell size. Rules that pass the replication
+  // threshold leave the statistics because they will be spilled, and a bit is only taken while at most
+  // half the spill goes to such rules, because the gain alone would favour bits that push wide rules out
+  // of the cells.
+  function automatic void tb_select_replica_gain(const ref tb_rule_t rules[$], input int width,
+                                                 input int threshold, input int spill_limit,
+                                                 output int selected[16]);
     int replica_rule[$];
     int replica_cell[$];
     int copies[];
@@ -380,312 +487,326 @@ package pac_tb_builder_pkg;
 
   // BUILDER
 
-  function automatic tb_layout tb_build(tb_rule_t rules[$], int width, int method, int base, int first_row,
-                                        int row_limit, int spill_limit, int replication_threshold);
-    tb_layout layout;
-    tb_rule_t sorted[$];
-    int count;
-    int entries;
-    int fixed_mask[];
-    int fixed_value[];
-    int wild_count[];
-    bit spilled[];
-    int table_count[];
-    int table_start[];
-    int table_rule[];
-    int chain_first_row[];
-    int chain_length[];
-    int row_rules[$][$];
-    int row_members[$];
-    int window[$];
-    int first_with_hash[longint unsigned];
-    int replica_total;
-    int placed_rules;
-    int reserve;
+  // The body is a static method because Verilator inlines package functions at every call site.
+  class tb_builder_core;
+    static function tb_layout build(tb_rule_t rules[$], int width, int method, int base, int first_row,
+                                    int row_limit, int spill_limit, int replication_threshold);
+      tb_layout layout;
+      tb_rule_t sorted[$];
+      int count;
+      int entries;
+      int fixed_mask[];
+      int fixed_value[];
+      int wild_count[];
+      bit spilled[];
+      int table_count[];
+      int table_start[];
+      int table_rule[];
+      int chain_first_row[];
+      int chain_length[];
+      int row_rules[$][$];
+      int row_members[$];
+      int window[$];
+      int first_with_hash[longint unsigned];
+      int replica_total;
+      int placed_rules;
+      int reserve;
 
-    layout = new();
-    layout.width = width;
-    layout.base = base;
-    layout.method = method;
-    layout.failure = "";
-    count = rules.size();
-    layout.rule_count = count;
-    sorted = rules;
-    tb_sort_rules(sorted);
-    if (width < 10 || width > 16) begin
-      tb_fail(layout, $sformatf("index width %0d outside 10..16", width));
-      return layout;
-    end
-    entries = 1 << width;
-    reserve = tb_reserve_rows(row_limit);
-    layout.reserve_rows = reserve;
-
-    if (method != TbMethodMsb && method != TbMethodGain) begin
-      tb_fail(layout, $sformatf("unknown key selection method %0d", method));
-      return layout;
-    end
-
-    // fields the rule format cannot hold, and repeated indices, which make results ambiguous
-    begin
-      bit seen[int];
-      foreach (sorted[i]) begin
-        tb_rule_t r;
-        r = sorted[i];
-        if (seen.exists(r.rule_index)) tb_fail(layout, $sformatf("rule index %0d appears twice", r.rule_index));
-        seen[r.rule_index] = 1'b1;
-        if (r.rule_index < 0 || r.rule_index >= TbRuleIndexLimit || r.rule_priority < 0 ||
-            r.rule_priority >= TbPriorityLimit || r.src_len < 0 || r.dst_len < 0 || r.src_port_lo < 0 ||
-            r.src_port_hi > 65535 || r.dst_port_lo < 0 || r.dst_port_hi > 65535 || r.proto < 0 || r.proto > 255 ||
-            r.action < 0 || r.action > 255)
-          tb_fail(layout, $sformatf("rule outside the format: %s", tb_rule_string(r)));
-        if (layout.failed) return layout;
-      end
-    end
-
-    // KEY POSITIONS
-    if (method == TbMethodMsb) tb_select_msb(sorted, width, replication_threshold, layout.position);
-    else tb_select_gain(sorted, width, replication_threshold, spill_limit, layout.position);
-
-    // FIXED BITS PER RULE
-    fixed_mask = new[count];
-    fixed_value = new[count];
-    wild_count = new[count];
-    spilled = new[count];
-    for (int i = 0; i < count; i++) begin
-      for (int b = 0; b < width; b++) begin
-        int state;
-        state = tb_rule_select_bit(sorted[i], layout.position[b]);
-        if (state >= 0) begin
-          fixed_mask[i] |= 1 << b;
-          if (state == 1) fixed_value[i] |= 1 << b;
-        end
-      end
-      wild_count[i] = width - tb_popcount(fixed_mask[i]);
-    end
-
-    // SPILL BY REPLICATION
-    begin
-      int wanted;
-      wanted = 0;
-      for (int i = 0; i < count; i++) begin
-        if ((1 << wild_count[i]) > replication_threshold) begin
-          wanted++;
-          spilled[i] = 1'b1;
-          layout.spill.push_back(sorted[i]);
-        end
-      end
-      if (wanted > spill_limit) begin
-        tb_fail(layout, $sformatf("%0d rules replicate past %0d, the spill takes %0d", wanted,
-                                  replication_threshold, spill_limit));
+      layout = new();
+      layout.width = width;
+      layout.base = base;
+      layout.method = method;
+      layout.failure = "";
+      count = rules.size();
+      layout.rule_count = count;
+      sorted = rules;
+      tb_sort_rules(sorted);
+      if (width < 10 || width > 16) begin
+        tb_fail(layout, $sformatf("index width %0d outside 10..16", width));
         return layout;
       end
-    end
+      entries = 1 << width;
+      reserve = tb_reserve_rows(row_limit);
+      layout.reserve_rows = reserve;
 
-    // SUB-TABLE SIZES AND OVERFLOW
-    table_count = new[entries];
-    for (int i = 0; i < count; i++) begin
-      int wild_mask;
-      int sub;
-      if (spilled[i]) continue;
-      wild_mask = ~fixed_mask[i] & (entries - 1);
-      sub = wild_mask;
-      forever begin
-        table_count[fixed_value[i]|sub]++;
-        if (sub == 0) break;
-        sub = (sub - 1) & wild_mask;
-      end
-    end
-    // Overflowing sub-tables give rules up to the spill, largest first. The victim is the rule found in
-    // the most overflowing sub-tables, then the most replicated, then the last in the total order.
-    forever begin
-      int worst;
-      int victim;
-      int victim_hits;
-      int wild_mask;
-      int sub;
-      worst = -1;
-      for (int v = 0; v < entries; v++) begin
-        if (table_count[v] > TbChainSlots && (worst < 0 || table_count[v] > table_count[worst])) worst = v;
-      end
-      if (worst < 0) break;
-      if (layout.spill.size() >= spill_limit) begin
-        int over;
-        over = 0;
-        for (int v = 0; v < entries; v++) if (table_count[v] > TbChainSlots) over++;
-        tb_fail(layout, $sformatf("%0d sub-tables hold more than %0d rules (largest %0d) with the spill full",
-                                  over, TbChainSlots, table_count[worst]));
+      if (method != TbMethodMsb && method != TbMethodGain && method != TbMethodReplicaGain) begin
+        tb_fail(layout, $sformatf("unknown key selection method %0d", method));
         return layout;
       end
-      victim = -1;
-      victim_hits = 0;
+
+      // fields the rule format cannot hold, and repeated indices, which make results ambiguous
+      begin
+        bit seen[int];
+        foreach (sorted[i]) begin
+          tb_rule_t r;
+          r = sorted[i];
+          if (seen.exists(r.rule_index)) tb_fail(layout, $sformatf("rule index %0d appears twice", r.rule_index));
+          seen[r.rule_index] = 1'b1;
+          if (r.rule_index < 0 || r.rule_index >= TbRuleIndexLimit || r.rule_priority < 0 ||
+              r.rule_priority >= TbPriorityLimit || r.src_len < 0 || r.dst_len < 0 || r.src_port_lo < 0 ||
+              r.src_port_hi > 65535 || r.dst_port_lo < 0 || r.dst_port_hi > 65535 || r.proto < 0 || r.proto > 255 ||
+              r.action < 0 || r.action > 255)
+            tb_fail(layout, $sformatf("rule outside the format: %s", tb_rule_string(r)));
+          if (layout.failed) return layout;
+        end
+      end
+
+      // KEY POSITIONS
+      case (method)
+        TbMethodMsb: tb_select_msb(sorted, width, replication_threshold, layout.position);
+        TbMethodGain: tb_select_gain(sorted, width, layout.position);
+        default: tb_select_replica_gain(sorted, width, replication_threshold, spill_limit, layout.position);
+      endcase
+
+      // FIXED BITS PER RULE
+      fixed_mask = new[count];
+      fixed_value = new[count];
+      wild_count = new[count];
+      spilled = new[count];
       for (int i = 0; i < count; i++) begin
-        int hits;
-        if (spilled[i] || ((worst ^ fixed_value[i]) & fixed_mask[i]) != 0) continue;
-        hits = 0;
+        for (int b = 0; b < width; b++) begin
+          int state;
+          state = tb_rule_select_bit(sorted[i], layout.position[b]);
+          if (state >= 0) begin
+            fixed_mask[i] |= 1 << b;
+            if (state == 1) fixed_value[i] |= 1 << b;
+          end
+        end
+        wild_count[i] = width - tb_popcount(fixed_mask[i]);
+      end
+
+      // SPILL BY REPLICATION
+      begin
+        int wanted;
+        wanted = 0;
+        for (int i = 0; i < count; i++) begin
+          if ((1 << wild_count[i]) > replication_threshold) begin
+            wanted++;
+            spilled[i] = 1'b1;
+            layout.spill.push_back(sorted[i]);
+          end
+        end
+        if (wanted > spill_limit) begin
+          tb_fail(layout, $sformatf("%0d rules replicate past %0d, the spill takes %0d", wanted,
+                                    replication_threshold, spill_limit));
+          return layout;
+        end
+      end
+
+      // SUB-TABLE SIZES AND OVERFLOW
+      table_count = new[entries];
+      for (int i = 0; i < count; i++) begin
+        int wild_mask;
+        int sub;
+        if (spilled[i]) continue;
         wild_mask = ~fixed_mask[i] & (entries - 1);
         sub = wild_mask;
         forever begin
-          if (table_count[fixed_value[i]|sub] > TbChainSlots) hits++;
+          table_count[fixed_value[i]|sub]++;
           if (sub == 0) break;
           sub = (sub - 1) & wild_mask;
         end
-        if (victim < 0 || hits > victim_hits || (hits == victim_hits && wild_count[i] >= wild_count[victim])) begin
-          victim = i;
-          victim_hits = hits;
+      end
+      foreach (table_count[v]) if (table_count[v] > layout.largest_subtable) layout.largest_subtable = table_count[v];
+
+      // Overflowing sub-tables give rules up to the spill, largest first. The victim is the rule found in
+      // the most overflowing sub-tables, then the most replicated, then the last in the total order.
+      forever begin
+        int worst;
+        int victim;
+        int victim_hits;
+        int wild_mask;
+        int sub;
+        worst = -1;
+        for (int v = 0; v < entries; v++) begin
+          if (table_count[v] > TbChainSlots && (worst < 0 || table_count[v] > table_count[worst])) worst = v;
+        end
+        if (worst < 0) break;
+        if (layout.spill.size() >= spill_limit) begin
+          int over;
+          over = 0;
+          for (int v = 0; v < entries; v++) if (table_count[v] > TbChainSlots) over++;
+          tb_fail(layout, $sformatf("%0d sub-tables hold more than %0d rules (largest %0d) with the spill full",
+                                    over, TbChainSlots, table_count[worst]));
+          return layout;
+        end
+        victim = -1;
+        victim_hits = 0;
+        for (int i = 0; i < count; i++) begin
+          int hits;
+          if (spilled[i] || ((worst ^ fixed_value[i]) & fixed_mask[i]) != 0) continue;
+          hits = 0;
+          wild_mask = ~fixed_mask[i] & (entries - 1);
+          sub = wild_mask;
+          forever begin
+            if (table_count[fixed_value[i]|sub] > TbChainSlots) hits++;
+            if (sub == 0) break;
+            sub = (sub - 1) & wild_mask;
+          end
+          if (victim < 0 || hits > victim_hits || (hits == victim_hits && wild_count[i] >= wild_count[victim])) begin
+            victim = i;
+            victim_hits = hits;
+          end
+        end
+        spilled[victim] = 1'b1;
+        layout.spill.push_back(sorted[victim]);
+        wild_mask = ~fixed_mask[victim] & (entries - 1);
+        sub = wild_mask;
+        forever begin
+          table_count[fixed_value[victim]|sub]--;
+          if (sub == 0) break;
+          sub = (sub - 1) & wild_mask;
         end
       end
-      spilled[victim] = 1'b1;
-      layout.spill.push_back(sorted[victim]);
-      wild_mask = ~fixed_mask[victim] & (entries - 1);
-      sub = wild_mask;
-      forever begin
-        table_count[fixed_value[victim]|sub]--;
-        if (sub == 0) break;
-        sub = (sub - 1) & wild_mask;
+      if (layout.failed) return layout;
+
+      // SUB-TABLE CONTENTS, EACH IN THE TOTAL ORDER
+      table_start = new[entries + 1];
+      table_start[0] = 0;
+      for (int v = 0; v < entries; v++) table_start[v+1] = table_start[v] + table_count[v];
+      table_rule = new[table_start[entries]];
+      for (int v = 0; v < entries; v++) table_count[v] = 0;
+      replica_total = 0;
+      placed_rules = 0;
+      for (int i = 0; i < count; i++) begin
+        int wild_mask;
+        int sub;
+        if (spilled[i]) continue;
+        placed_rules++;
+        wild_mask = ~fixed_mask[i] & (entries - 1);
+        sub = wild_mask;
+        forever begin
+          int v;
+          v = fixed_value[i] | sub;
+          table_rule[table_start[v]+table_count[v]] = i;
+          table_count[v]++;
+          replica_total++;
+          if (sub == 0) break;
+          sub = (sub - 1) & wild_mask;
+        end
       end
-    end
-    if (layout.failed) return layout;
+      layout.replicas = replica_total - placed_rules;
 
-    // SUB-TABLE CONTENTS, EACH IN THE TOTAL ORDER
-    table_start = new[entries + 1];
-    table_start[0] = 0;
-    for (int v = 0; v < entries; v++) table_start[v+1] = table_start[v] + table_count[v];
-    table_rule = new[table_start[entries]];
-    for (int v = 0; v < entries; v++) table_count[v] = 0;
-    replica_total = 0;
-    placed_rules = 0;
-    for (int i = 0; i < count; i++) begin
-      int wild_mask;
-      int sub;
-      if (spilled[i]) continue;
-      placed_rules++;
-      wild_mask = ~fixed_mask[i] & (entries - 1);
-      sub = wild_mask;
-      forever begin
-        int v;
-        v = fixed_value[i] | sub;
-        table_rule[table_start[v]+table_count[v]] = i;
-        table_count[v]++;
-        replica_total++;
-        if (sub == 0) break;
-        sub = (sub - 1) & wild_mask;
-      end
-    end
-    layout.replicas = replica_total - placed_rules;
+      // CHAINS, SHARING AND PACKING
+      chain_first_row = new[entries];
+      chain_length = new[entries];
+      for (int v = 0; v < entries; v++) begin
+        longint unsigned hash;
+        int size;
+        int list[$];
+        int best_row;
+        int best_added;
+        size = table_count[v];
+        chain_length[v] = 0;
+        if (size == 0) continue;
+        layout.subtables++;
 
-    // CHAINS, SHARING AND PACKING
-    chain_first_row = new[entries];
-    chain_length = new[entries];
-    for (int v = 0; v < entries; v++) begin
-      longint unsigned hash;
-      int size;
-      int list[$];
-      int best_row;
-      int best_added;
-      size = table_count[v];
-      chain_length[v] = 0;
-      if (size == 0) continue;
-      layout.subtables++;
+        // identical sub-table seen before
+        hash = tb_list_hash(table_rule, table_start[v], size);
+        if (first_with_hash.exists(hash)) begin
+          int other;
+          bit same;
+          other = first_with_hash[hash];
+          same = (table_count[other] == size);
+          for (int k = 0; same && k < size; k++) same = (table_rule[table_start[other]+k] == table_rule[table_start[v]+k]);
+          if (same) begin
+            chain_first_row[v] = chain_first_row[other];
+            chain_length[v] = chain_length[other];
+            continue;
+          end
+        end else begin
+          first_with_hash[hash] = v;
+        end
+        layout.chains++;
+        for (int k = 0; k < size; k++) list.push_back(table_rule[table_start[v]+k]);
 
-      // identical sub-table seen before
-      hash = tb_list_hash(table_rule, table_start[v], size);
-      if (first_with_hash.exists(hash)) begin
-        int other;
-        bit same;
-        other = first_with_hash[hash];
-        same = (table_count[other] == size);
-        for (int k = 0; same && k < size; k++) same = (table_rule[table_start[other]+k] == table_rule[table_start[v]+k]);
-        if (same) begin
-          chain_first_row[v] = chain_first_row[other];
-          chain_length[v] = chain_length[other];
+        // a one-row sub-table joins a recent row if the union still fits
+        best_row = -1;
+        best_added = TbSlots + 1;
+        if (size <= TbSlots) begin
+          foreach (window[w]) begin
+            int merged[$];
+            tb_union(row_rules[window[w]], list, merged);
+            if (merged.size() <= TbSlots && merged.size() - row_rules[window[w]].size() <= best_added) begin
+              best_row = window[w];
+              best_added = merged.size() - row_rules[window[w]].size();
+            end
+          end
+        end
+        if (best_row >= 0) begin
+          int merged[$];
+          tb_union(row_rules[best_row], list, merged);
+          row_rules[best_row] = merged;
+          row_members[best_row]++;
+          chain_first_row[v] = best_row;
+          chain_length[v] = 1;
           continue;
         end
-      end else begin
-        first_with_hash[hash] = v;
-      end
-      layout.chains++;
-      for (int k = 0; k < size; k++) list.push_back(table_rule[table_start[v]+k]);
 
-      // a one-row sub-table joins a recent row if the union still fits
-      best_row = -1;
-      best_added = TbSlots + 1;
-      if (size <= TbSlots) begin
-        foreach (window[w]) begin
-          int merged[$];
-          tb_union(row_rules[window[w]], list, merged);
-          if (merged.size() <= TbSlots && merged.size() - row_rules[window[w]].size() <= best_added) begin
-            best_row = window[w];
-            best_added = merged.size() - row_rules[window[w]].size();
+        // new rows, the last one open to later sub-tables
+        chain_first_row[v] = row_rules.size();
+        chain_length[v] = (size + TbSlots - 1) / TbSlots;
+        for (int row = 0; row < chain_length[v]; row++) begin
+          int content[$];
+          for (int s = 0; s < TbSlots && row * TbSlots + s < size; s++) content.push_back(list[row*TbSlots+s]);
+          row_rules.push_back(content);
+          row_members.push_back(1);
+        end
+        window.push_back(row_rules.size() - 1);
+        if (window.size() > TbPackWindow) void'(window.pop_front());
+      end
+
+      // ROWS
+      layout.rows_used = row_rules.size();
+      layout.rows_left = row_limit - layout.rows_used;
+      if (layout.rows_used > row_limit - reserve)
+        tb_fail(layout, $sformatf("%0d rows needed, %0d allowed with a reserve of %0d", layout.rows_used,
+                                  row_limit - reserve, reserve));
+      layout.slots_used = 0;
+      foreach (row_rules[k]) begin
+        layout.row_number.push_back(first_row + k);
+        if (row_members[k] > 1) layout.shared_rows++;
+        for (int s = 0; s < TbSlots; s++) begin
+          tb_rule_t empty;
+          empty = '{default: 0};
+          if (s < row_rules[k].size()) begin
+            layout.row_slot.push_back(sorted[row_rules[k][s]]);
+            layout.row_slot_valid.push_back(1'b1);
+            layout.slots_used++;
+          end else begin
+            layout.row_slot.push_back(empty);
+            layout.row_slot_valid.push_back(1'b0);
           end
         end
       end
-      if (best_row >= 0) begin
-        int merged[$];
-        tb_union(row_rules[best_row], list, merged);
-        row_rules[best_row] = merged;
-        row_members[best_row]++;
-        chain_first_row[v] = best_row;
-        chain_length[v] = 1;
-        continue;
+      layout.fill = (layout.rows_used == 0) ? 0.0 : real'(layout.slots_used) / real'(layout.rows_used * TbSlots);
+
+      // INDEX
+      layout.largest_chain = 0;
+      layout.mean_chain = 0.0;
+      layout.mean_passes = 0.0;
+      for (int v = 0; v < entries; v++) begin
+        bit valid;
+        valid = chain_length[v] > 0;
+        layout.index_valid.push_back(valid);
+        layout.index_pointer.push_back(valid ? first_row + chain_first_row[v] : 0);
+        layout.index_length.push_back(chain_length[v]);
+        if (chain_length[v] > layout.largest_chain) layout.largest_chain = chain_length[v];
+        layout.mean_chain += chain_length[v];
+        layout.mean_passes += valid ? chain_length[v] : 1;
       end
+      if (layout.subtables > 0) layout.mean_chain = layout.mean_chain / layout.subtables;
+      layout.mean_passes = layout.mean_passes / entries;
 
-      // new rows, the last one open to later sub-tables
-      chain_first_row[v] = row_rules.size();
-      chain_length[v] = (size + TbSlots - 1) / TbSlots;
-      for (int row = 0; row < chain_length[v]; row++) begin
-        int content[$];
-        for (int s = 0; s < TbSlots && row * TbSlots + s < size; s++) content.push_back(list[row*TbSlots+s]);
-        row_rules.push_back(content);
-        row_members.push_back(1);
-      end
-      window.push_back(row_rules.size() - 1);
-      if (window.size() > TbPackWindow) void'(window.pop_front());
-    end
+      tb_check_layout(layout, rules, tb_check_seed);
+      return layout;
+    endfunction
+  endclass
 
-    // ROWS
-    layout.rows_used = row_rules.size();
-    layout.rows_left = row_limit - layout.rows_used;
-    if (layout.rows_used > row_limit - reserve)
-      tb_fail(layout, $sformatf("%0d rows needed, %0d allowed with a reserve of %0d", layout.rows_used,
-                                row_limit - reserve, reserve));
-    layout.slots_used = 0;
-    foreach (row_rules[k]) begin
-      layout.row_number.push_back(first_row + k);
-      if (row_members[k] > 1) layout.shared_rows++;
-      for (int s = 0; s < TbSlots; s++) begin
-        tb_rule_t empty;
-        empty = '{default: 0};
-        if (s < row_rules[k].size()) begin
-          layout.row_slot.push_back(sorted[row_rules[k][s]]);
-          layout.row_slot_valid.push_back(1'b1);
-          layout.slots_used++;
-        end else begin
-          layout.row_slot.push_back(empty);
-          layout.row_slot_valid.push_back(1'b0);
-        end
-      end
-    end
-    layout.fill = (layout.rows_used == 0) ? 0.0 : real'(layout.slots_used) / real'(layout.rows_used * TbSlots);
-
-    // INDEX
-    layout.largest_chain = 0;
-    layout.mean_chain = 0.0;
-    layout.mean_passes = 0.0;
-    for (int v = 0; v < entries; v++) begin
-      bit valid;
-      valid = chain_length[v] > 0;
-      layout.index_valid.push_back(valid);
-      layout.index_pointer.push_back(valid ? first_row + chain_first_row[v] : 0);
-      layout.index_length.push_back(chain_length[v]);
-      if (chain_length[v] > layout.largest_chain) layout.largest_chain = chain_length[v];
-      layout.mean_chain += chain_length[v];
-      layout.mean_passes += valid ? chain_length[v] : 1;
-    end
-    if (layout.subtables > 0) layout.mean_chain = layout.mean_chain / layout.subtables;
-    layout.mean_passes = layout.mean_passes / entries;
-
-    tb_check_layout(layout, rules, tb_check_seed);
-    return layout;
+  function automatic tb_layout tb_build(tb_rule_t rules[$], int width, int method, int base, int first_row,
+                                        int row_limit, int spill_limit, int replication_threshold);
+    return tb_builder_core::build(rules, width, method, base, first_row, row_limit, spill_limit,
+                                  replication_threshold);
   endfunction
 
   // LOOKUP THROUGH THE LAYOUT
@@ -1004,13 +1125,22 @@ package pac_tb_builder_pkg;
     return text;
   endfunction
 
+  function automatic string tb_method_name(int method);
+    case (method)
+      TbMethodMsb: return "MSB";
+      TbMethodGain: return "gain";
+      TbMethodReplicaGain: return "replica gain";
+      default: return $sformatf("method %0d", method);
+    endcase
+  endfunction
+
   function automatic void tb_print_layout_stats(string name, tb_layout layout);
     string method;
-    method = (layout.method == TbMethodMsb) ? "MSB" : "gain";
-    $display("%s: %s width %0d, %0d rules, spill %0d, sub-tables %0d, chains %0d, replicas %0d, largest chain %0d, mean chain %0.3f, passes per key <= %0.3f",
-             name, method, layout.width, layout.rule_count,
-             layout.spill.size(), layout.subtables, layout.chains, layout.replicas, layout.largest_chain,
-             layout.mean_chain, layout.mean_passes);
+    method = tb_method_name(layout.method);
+    $display("%s: %s width %0d, %0d rules, spill %0d, sub-tables %0d (largest %0d rules), chains %0d, replicas %0d, largest chain %0d, mean chain %0.3f, passes per key <= %0.3f",
+             name, method, layout.width, layout.rule_count, layout.spill.size(), layout.subtables,
+             layout.largest_subtable, layout.chains, layout.replicas, layout.largest_chain, layout.mean_chain,
+             layout.mean_passes);
     $display("%s: rows used %0d (shared %0d), slots %0d, fill %0.3f, rows left %0d (reserve %0d), self-check %0d keys, %0d errors%s",
              name, layout.rows_used, layout.shared_rows, layout.slots_used, layout.fill, layout.rows_left,
              layout.reserve_rows, layout.check_keys, layout.check_errors,

@@ -327,7 +327,7 @@ task automatic test_builder(int kind);
   reg_write(RegUpdateGap, 2);
   if (kind == 0) tb_lib::gen_acl(400, seed, rules);
   else tb_lib::gen_firewall(400, seed, rules);
-  layout = tb_lib::build(rules, 11, 1, 0, 0, BUCKET_ROWS, 32, 64);
+  layout = tb_lib::build(rules, 11, (kind == 0) ? TbMethodGain : TbMethodReplicaGain, 0, 0, BUCKET_ROWS, 32, 64);
   usable = layout != null && layout.width >= 10 && layout.width <= 16 &&
       layout.index_valid.size() == (1 << layout.width) && layout.index_pointer.size() == (1 << layout.width) &&
       layout.index_length.size() == (1 << layout.width) &&

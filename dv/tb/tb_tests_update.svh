@@ -807,7 +807,7 @@
         removes.push_back(1'b0);
       end
     end
-    layout = tb_lib::build(base, InsertWidth, TbMethodGain, 0, 0, 2048, 32, 32);
+    layout = tb_lib::build(base, InsertWidth, (kind == 0) ? TbMethodGain : TbMethodReplicaGain, 0, 0, 2048, 32, 32);
     check(layout != null && !layout.failed, $sformatf("%s: table builder failed: %s", name,
                                                       (layout == null) ? "no layout" : layout.failure));
     if (layout == null || layout.failed) return;

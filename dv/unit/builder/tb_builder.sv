@@ -8,6 +8,7 @@ module tb_builder;
 
   int seed;
   int errors;
+  string summary[$];
 
   // WATCHDOG
   // Every build runs in zero time, so this only catches a schedule that never finishes.
@@ -21,16 +22,47 @@ module tb_builder;
     $error("%s", text);
   endfunction
 
+  // SUMMARY TABLE
+  // Columns are padded here because simulators differ in how they pad a formatted number.
+  function automatic string pad(string text, int width, bit left = 1'b0);
+    string spaces;
+    spaces = "";
+    for (int i = text.len(); i < width; i++) spaces = {spaces, " "};
+    return left ? {text, spaces} : {spaces, text};
+  endfunction
+
+  function automatic string summary_line(string name, string width, string spill, string replicas, string largest_table,
+                                         string largest_chain, string mean_chain, string rows, string fill,
+                                         string rows_left, string result);
+    return {pad(name, 34, 1'b1), pad(width, 5), pad(spill, 7), pad(replicas, 9), pad(largest_table, 10),
+            pad(largest_chain, 6), pad(mean_chain, 6), pad(rows, 7), pad(fill, 6), pad(rows_left, 8), "  ", result};
+  endfunction
+
+  function automatic void add_summary(string name, tb_layout layout);
+    string result;
+    result = layout.failed ? layout.failure : "fits";
+    if (layout.failed && layout.rows_used == 0 && layout.subtables == 0)
+      summary.push_back(summary_line(name, $sformatf("%0d", layout.width), "--", "--", "--", "--", "--", "--", "--",
+                                     "--", result));
+    else
+      summary.push_back(summary_line(name, $sformatf("%0d", layout.width), $sformatf("%0d", layout.spill.size()),
+                                     $sformatf("%0d", layout.replicas), $sformatf("%0d", layout.largest_subtable),
+                                     $sformatf("%0d", layout.largest_chain), $sformatf("%0.2f", layout.mean_chain),
+                                     $sformatf("%0d", layout.rows_used), $sformatf("%0.2f", layout.fill),
+                                     $sformatf("%0d", layout.rows_left), result));
+  endfunction
+
   // A build that need not fit may be refused for capacity, but never for a self-check error.
   function automatic tb_layout run_build(string name, tb_rule_t rules[$], int width, int method,
                                          int row_limit, int threshold, bit must_fit, int base = 0,
-                                         int first_row = 0);
+                                         int first_row = 0, int spill_limit = SpillEntries);
     tb_layout layout;
     tb_build_raise_errors = must_fit;
-    layout = tb_build(rules, width, method, base, first_row, row_limit, SpillEntries, threshold);
+    layout = tb_build(rules, width, method, base, first_row, row_limit, spill_limit, threshold);
     tb_build_raise_errors = 1'b1;
     tb_print_layout_stats(name, layout);
     $display("%s: positions %s", name, tb_positions_string(layout));
+    add_summary(name, layout);
     if (layout.check_errors > 0) fail($sformatf("%s: self-check failed: %s", name, layout.failure));
     else if (layout.failed && must_fit) fail($sformatf("%s: build failed: %s", name, layout.failure));
     else if (layout.failed) $display("%s: no layout (capacity study): %s", name, layout.failure);
@@ -215,9 +247,51 @@ module tb_builder;
     return k;
   endfunction
 
+  // Gain of the top four bits of each address by equation 5 over Table 1, worked out apart from the
+  // testbench (the reference reports no selection for this table). Every lower bit is open in all ten
+  // rules and gains nothing. Order: source, then destination, most significant bit first.
+  function automatic void check_ten_rules_gain(const ref tb_rule_t rules[$], input tb_layout layout);
+    real expected_score[8] = '{0.349925973, 0.084939302, 0.089731180, 0.0,
+                               0.344611413, 0.188309811, 0.029640534, 0.029640534};
+    // key bits by rank, +n for the nth destination bit from the top and -n for the nth source bit
+    int expected_rank[10] = '{-1, 1, 2, -3, -2, 3, 4, -4, 5, -5};
+    real score[TbSelectSpace];
+    tb_gain_scores(rules, score);
+    for (int k = 0; k < 4; k++) begin
+      real source_score;
+      real destination_score;
+      source_score = score[TbSelectSpace-1-k];
+      destination_score = score[TbAddrWidth-1-k];
+      if (source_score < expected_score[k] - 1.0e-6 || source_score > expected_score[k] + 1.0e-6)
+        fail($sformatf("ten rules: gain of source bit %0d below the top is %0.9f, equation 5 gives %0.9f", k,
+                       source_score, expected_score[k]));
+      if (destination_score < expected_score[4+k] - 1.0e-6 || destination_score > expected_score[4+k] + 1.0e-6)
+        fail($sformatf("ten rules: gain of destination bit %0d below the top is %0.9f, equation 5 gives %0.9f", k,
+                       destination_score, expected_score[4+k]));
+    end
+    for (int p = 0; p < TbSelectSpace; p++) begin
+      if (p % TbAddrWidth < TbAddrWidth - 4 && (score[p] < -1.0e-9 || score[p] > 1.0e-9))
+        fail($sformatf("ten rules: open position %0d gains %0.9f", p, score[p]));
+    end
+    $display("ten rules: equation 5 gains, source %0.6f %0.6f %0.6f %0.6f, destination %0.6f %0.6f %0.6f %0.6f",
+             score[TbSelectSpace-1], score[TbSelectSpace-2], score[TbSelectSpace-3], score[TbSelectSpace-4],
+             score[TbAddrWidth-1], score[TbAddrWidth-2], score[TbAddrWidth-3], score[TbAddrWidth-4]);
+
+    // five bits from each address, ranked by gain, ties to the more significant bit, then the destination
+    foreach (expected_rank[i]) begin
+      int expected;
+      int code;
+      code = expected_rank[i];
+      expected = (code > 0) ? TbAddrWidth - code : TbSelectSpace + code;
+      if (layout.position[i] != expected)
+        fail($sformatf("ten rules: key bit %0d is position %0d, equation 5 ranks position %0d there", i,
+                       layout.position[i], expected));
+    end
+  endfunction
+
   function automatic void check_ten_rules();
     tb_rule_t rules[$];
-    tb_layout layouts[2];
+    tb_layout layouts[3];
     tb_key_t keys[5];
     int expected_index[5] = '{3, 6, 8, 10, -1};
     int expected_action[5] = '{1, 1, 0, 1, 0};
@@ -233,8 +307,10 @@ module tb_builder;
     keys[3] = table_key('b1110, 'b0011, 15, 9, 10);
     keys[4] = table_key('b0000, 'b0000, 0, 0, 0);
 
-    layouts[0] = run_build("ten rules", rules, 10, TbMethodMsb, BucketRows, 1024, 1'b1);
-    layouts[1] = run_build("ten rules", rules, 10, TbMethodGain, BucketRows, 1024, 1'b1);
+    layouts[0] = run_build("ten rules msb", rules, 10, TbMethodMsb, BucketRows, 1024, 1'b1);
+    layouts[1] = run_build("ten rules gain", rules, 10, TbMethodGain, BucketRows, 1024, 1'b1);
+    layouts[2] = run_build("ten rules replica gain", rules, 10, TbMethodReplicaGain, BucketRows, 1024, 1'b1);
+    check_ten_rules_gain(rules, layouts[1]);
     foreach (keys[n]) begin
       int best;
       best = tb_linear_search(rules, keys[n]);
@@ -250,7 +326,7 @@ module tb_builder;
         found = tb_layout_lookup(layouts[m], keys[n], row_of_number, hit);
         if (found != (expected_index[n] >= 0) || (found && hit.rule_index != expected_index[n]))
           fail($sformatf("ten rules: key %0d through the %s layout gives %0d, table gives %0d", n,
-                         (m == 0) ? "MSB" : "gain", found ? hit.rule_index : -1, expected_index[n]));
+                         tb_method_name(layouts[m].method), found ? hit.rule_index : -1, expected_index[n]));
       end
     end
 
@@ -287,7 +363,7 @@ module tb_builder;
 
     // more rules than rows
     tb_gen_acl(2000, seed + 12, rules);
-    layout = tb_build(rules, 12, TbMethodGain, 0, 0, 64, SpillEntries, 16);
+    layout = tb_build(rules, 12, TbMethodReplicaGain, 0, 0, 64, SpillEntries, 16);
     if (!layout.failed) fail("refusals: 2000 rules fitted into 64 rows");
 
     // one key value for every rule, more than a chain and the spill hold
@@ -319,7 +395,7 @@ module tb_builder;
     int first_row;
     first_row = 1000;
     tb_gen_acl(1024, seed + 21, rules);
-    layout = run_build("placed 1K", rules, 11, TbMethodGain, 600, 16, 1'b1, 2048, first_row);
+    layout = run_build("placed 1K", rules, 11, TbMethodReplicaGain, 600, 16, 1'b1, 2048, first_row);
     if (layout.base != 2048 || layout.index_valid.size() != 2048)
       fail($sformatf("placed 1K: base %0d with %0d entries", layout.base, layout.index_valid.size()));
     foreach (layout.row_number[k]) begin
@@ -390,13 +466,16 @@ module tb_builder;
 
   // Which builds must fit. Firewall-style sets replicate more than ACL-style ones, and MSB keys split
   // clustered prefixes badly, so those builds are printed as capacity studies past the smallest size.
+  // The equation 5 key takes half its bits from the source, where wildcard sources replicate past the
+  // threshold, so those builds are capacity studies at every size.
   function automatic bit required(string style, int size_number, int method);
+    if (method == TbMethodGain) return 1'b0;
 `ifdef PAC_V6
-    if (style == "acl") return method == TbMethodGain || size_number == 0;
-    return method == TbMethodGain && size_number == 0;
+    if (style == "acl") return method == TbMethodReplicaGain || size_number == 0;
+    return method == TbMethodReplicaGain && size_number == 0;
 `else
     if (style == "acl") return 1'b1;
-    return size_number == 0 || (method == TbMethodGain && size_number == 1);
+    return size_number == 0 || (method == TbMethodReplicaGain && size_number == 1);
 `endif
   endfunction
 
@@ -412,6 +491,23 @@ module tb_builder;
                     required(style, size_number, TbMethodMsb)));
     void'(run_build({name, " gain"}, rules, width, TbMethodGain, row_limit, threshold,
                     required(style, size_number, TbMethodGain)));
+    void'(run_build({name, " replica gain"}, rules, width, TbMethodReplicaGain, row_limit, threshold,
+                    required(style, size_number, TbMethodReplicaGain)));
+
+    // Equation 5 again with no replication threshold and an unbounded spill, to show the chains its key
+    // gives. The spill is searched by every self-check key, so fewer keys are used.
+    begin
+      int saved_keys;
+      bit saved_every;
+      saved_keys = tb_check_random_keys;
+      saved_every = tb_check_every_rule;
+      tb_check_random_keys = 500;
+      tb_check_every_rule = 1'b0;
+      void'(run_build({name, " gain, limits lifted"}, rules, width, TbMethodGain, row_limit, 1 << width, 1'b0, 0, 0,
+                      count));
+      tb_check_random_keys = saved_keys;
+      tb_check_every_rule = saved_every;
+    end
   endfunction
 
   initial begin
@@ -446,6 +542,10 @@ module tb_builder;
       check_generated("acl", n, sizes[n], widths[n], limits[n], threshold);
       check_generated("firewall", n, sizes[n], widths[n], limits[n], threshold);
     end
+
+    $display("summary: %s", summary_line("build", "width", "spill", "replicas", "sub-table", "chain", "mean", "rows",
+                                         "fill", "left", "result"));
+    foreach (summary[i]) $display("summary: %s", summary[i]);
 
     if (errors == 0) $display("TEST PASSED tb_builder");
     else $fatal(1, "TEST FAILED tb_builder: %0d errors", errors);
