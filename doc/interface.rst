@@ -48,8 +48,11 @@ Parameters
    * - ``INDEX_DEPTH``
      - 65536
      - Index entries (a power of two, at least 1024, at most 65536)
+   * - ``ROB_SLOTS``
+     - 2048
+     - Reorder slots per source (a power of two, at least 128, at most 2048)
 
-The reduced layout build uses 512 rows and 8192 index entries.
+The reduced layout build uses 512 rows and 8192 index entries. A smaller ``ROB_SLOTS`` keeps every rule of this document except the residence budget of `Residence and reorder slots`_.
 
 Ports
 -----
@@ -161,21 +164,57 @@ A key carries the tenant, the 5-tuple and a 16-bit tag that is returned in the r
 Admission
 ~~~~~~~~~
 
-Each source has a two-entry register slice, so ``key_tready`` depends only on the slice. The key at the head of a slice is admitted when its tenant has buffer budget and the source has a free reorder slot. At most one key is admitted per cycle, chosen by round robin among the sources whose head is admissible. Order between sources is free.
+Each source has a two-entry register slice, so ``key_tready`` depends only on the slice. The key at the head of a slice is admissible when its source has a free reorder slot and either its tenant has buffer budget or the source has a free headroom entry. At most one key is admitted per cycle, chosen by round robin among the sources whose head is admissible. Order between sources is free.
 
-Each tenant T has three buffer settings (register ``BUFFER``): ``LIMIT`` (4 to 68, default 24), ``RESERVE`` (4 to 68, default 4) and ``XOFF_LEVEL`` (0 to 68, default 1). The sum of all reserves is at most 128, and the rest of the 128 entries form the shared pool. Reserves can be raised to a sum of at most 124, because every raise leaves four shared entries free. With ``occ[T]`` the entries T holds:
+Of the 128 key buffer entries, 12 are headroom entries, three per source. The other 116 are divided into the tenants' reserves and a shared pool. Each tenant t has three settings in its ``BUFFER`` register: ``LIMIT`` (4 to 28, default 24), ``RESERVE`` (4 to ``LIMIT``, default 4) and ``XOFF_LEVEL`` (below both, default 3). The reserves sum to at most 116.
 
-- ``shared_used`` is the sum over all tenants of ``max(0, occ[T] - RESERVE[T])``.
-- ``budget[T] = min(LIMIT[T] - occ[T], max(0, RESERVE[T] - occ[T]) + (128 - sum(RESERVE)) - shared_used)``, and never below 0.
-- A key of T is admissible when ``budget[T] > 0``. A tenant below its reserve always has budget.
-- ``key_xoff[T]`` is high when ``budget[T] <= XOFF_LEVEL[T]``. It follows the budget one cycle late and is advice only. A sender that honours it can still have three keys of T on their way (two in the register slice and one on the port), so an ``XOFF_LEVEL`` of 3 or more keeps such a sender from stalling its source on T.
+A key held by t is either an ordinary key or a headroom key. With ``occ[t]`` the ordinary keys and ``head[t]`` the headroom keys of t:
 
-An entry is held from admission until the key's last pass, not until its result leaves. A head key without budget stalls its source, because a stream has one ``tready``. Senders that keep per-tenant queues and stop sending a tenant's keys while its ``key_xoff`` bit is high see this stall only for keys already sent. A cycle in which some source's head key of T waits for budget counts in T's ``BACKPRESSURE`` counter.
+- ``shared_used`` is the sum over all tenants of ``max(0, occ[t] - RESERVE[t])``.
+- ``shared_free = 116 - sum(RESERVE) - shared_used``.
+- ``budget[t] = max(0, min(LIMIT[t] - occ[t], max(0, RESERVE[t] - occ[t]) + shared_free))``.
+
+A tenant below its reserve always has budget. The head key of source s and tenant t is admitted as follows:
+
+- When ``head[t] = 0`` and ``budget[t] > 0``, it becomes an ordinary key.
+- Otherwise, when fewer than three headroom keys of any tenant came in on source s, it becomes a headroom key of t and of s.
+- Otherwise it waits. Each cycle in which some source's head key of t waits counts in t's ``BACKPRESSURE`` counter.
+
+A headroom key converts to an ordinary key in the first cycle in which its tenant has budget, one key per tenant per cycle, and this frees the headroom entry of its source. When a tenant holds headroom keys of several sources, which of them converts first is free. Conversions are decided before the admission of the same cycle, so a key admitted as ordinary sees the budget left after them. Conversions of tenants at or above their reserve share the free shared entries in tenant order, lowest tenant first, so several of them convert in one cycle only while ``shared_free`` covers them all and ``shared_free`` never falls below 0. While a tenant holds a headroom key, no new key of it becomes ordinary, so conversion always comes before new admission. An entry is held from admission until the key's last pass, not until its result leaves.
+
+Flow-off and the stop window
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``key_xoff[t]`` is a register. It is high in cycle n + 1 when ``budget[t] - head[t] <= XOFF_LEVEL[t]`` after the admissions, conversions and releases of cycle n, counted with the current ``LIMIT`` and ``RESERVE``. A tenant with no entries therefore never sits in xoff, because ``LIMIT`` and ``RESERVE`` are both above its level.
+
+A sender honours xoff when it starts no key of t in a cycle that follows a cycle in which ``key_xoff[t]`` was high. A key already presented stays on the port until it is taken, as AXI4-Stream requires. This stop window W of one cycle means that after ``key_xoff[t]`` rises each source can still hold T = W + 2 = 3 keys of t (one on the port and two in the slice). The default ``XOFF_LEVEL`` of 3 covers these keys on one source, and the three headroom entries per source take those of a tenant that was sending on several sources, or whose budget was taken by other tenants in the meantime. A sender that honours xoff never stalls its source on a key without budget as long as headroom is free. A sender that ignores xoff can stall its own source, and no isolation is promised for it.
+
+Budget cuts
+^^^^^^^^^^^
+
+A ``BUFFER`` write that lowers ``LIMIT`` or raises ``RESERVE`` cuts budgets. ``key_xoff`` follows the new values from the cycle after the write takes effect, and admission follows them three cycles (T) later, so that keys already on their way when xoff rose still find room. ``budget`` and ``shared_free`` for admissions and conversions are computed with ``LIMIT`` and ``RESERVE`` as they were three cycles earlier. A raised reserve is backed, because a raise is refused unless ``shared_free`` at the write exceeds the raise by four (see `Tenant registers`_).
+
+Residence and reorder slots
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Results of one source leave in admission order, so every result of a source waits for the oldest key of that source. A key of tenant t is done within
+
+``R(t) = (LIMIT[t] + head[t]) x C x S / WEIGHT[t]``
+
+granted passes after its admission, where C is the longest chain of t (at most 4) and S the sum of the weights of the tenants that hold keys. During that time the other tenants complete at most ``R(t) x (S - WEIGHT[t]) / S`` keys, and at most 128 more keys of the source are in the key buffer, so a source's reorder buffer holds at most
+
+``P(t) = R(t) x (S - WEIGHT[t]) / S + 128``
+
+results. At equal weights, a limit of 28, three headroom keys and chains of four rows, P is 1,988, within the 2,048 slots of a source. Each source then keeps admitting keys while its oldest key waits, and a flooding tenant that sends on one source takes no share from its neighbours, whatever the assignment of the other tenants to sources.
+
+A tenant that sends on several sources can hold three headroom keys on each of them, and the bound then passes 2,048 (2,168 for a flooder at limit 28 on two sources, 2,288 at limit 24 on four). Headroom keys exist only while their tenant has no budget, so such peaks need every headroom entry to fill at the moment the tenant's oldest key starts to wait, and the bound does not exclude a short stall of the source in that case.
+
+With unequal weights P grows with ``S / WEIGHT[t]``. A tenant of weight 1 among tenants of weight 8 that sends four-row chains can fill its source's reorder buffer, and that source then admits no key, of any tenant, until the oldest key is done. Software that needs isolation on a shared source keeps weights equal or gives slow tenants sources of their own.
 
 Results
 -------
 
-One result leaves per cycle at most. Results of one source leave in the order their keys were admitted, and results of different sources are interleaved by round robin over sources whose oldest result is ready. Each source owns 128 reorder slots, taken at admission and released when the result moves into the two-entry output stage of the result port. A source whose 128 slots are taken admits no key until one is released, so with the port stalled a source can hold up to 130 keys without a result, and up to 132 counting its register slice.
+One result leaves per cycle at most. Results of one source leave in the order their keys were admitted, and results of different sources are interleaved by round robin over sources whose oldest result is ready. Each source owns ``ROB_SLOTS`` reorder slots (2,048 by default), taken at admission and released when the result moves into the two-entry output stage of the result port. A source whose slots are all taken admits no key until one is released, so with the port stalled a source can hold up to ``ROB_SLOTS`` + 2 keys without a result, and 2 more in its register slice.
 
 .. list-table::
    :header-rows: 1
@@ -566,7 +605,7 @@ Tenant T has a block at 0x100 + 0x40 x T.
    * - 0x04
      - ``BUFFER``
      - RW
-     - 0x00010418
+     - 0x00030418
      - 7:0 ``LIMIT``, 15:8 ``RESERVE``, 23:16 ``XOFF_LEVEL``
    * - 0x08
      - ``STATUS``
@@ -602,7 +641,7 @@ Tenant T has a block at 0x100 + 0x40 x T.
 Write rules, each refused with SLVERR:
 
 - ``CONFIG``: ``WEIGHT`` of 0, or ``ENABLE`` set while the active epoch set is not valid.
-- ``BUFFER``: ``LIMIT`` outside 4 to 68, ``RESERVE`` below 4 or above ``LIMIT``, ``XOFF_LEVEL`` above 68, a sum of all reserves above 128, a change of ``RESERVE`` while the tenant holds key buffer entries, or a raise of ``RESERVE`` larger than the free shared entries in the cycle of the write (``128 - sum(RESERVE) - shared_used``) minus 4. The margin covers the keys admitted around the write, which can still take shared entries before the smaller pool applies. Other fields of ``BUFFER`` may change while the tenant holds entries.
+- ``BUFFER``: ``LIMIT`` outside 4 to 28, ``RESERVE`` below 4 or above ``LIMIT``, ``XOFF_LEVEL`` not below both ``LIMIT`` and ``RESERVE``, a sum of all reserves above 116, a change of ``RESERVE`` while the tenant holds key buffer entries, or a raise of ``RESERVE`` larger than ``shared_free`` in the cycle of the write minus 4. The margin covers the keys admitted in the three cycles before admission sees the larger reserve, and one more for the cycle the count takes to reach the register block. Other fields of ``BUFFER`` may change while the tenant holds entries.
 - Epoch set registers (``REGION`` and ``SELECT`` of one epoch): a write to the active set while the tenant is enabled or holds key buffer entries, or a write to the inactive set while a flip is pending.
 - ``REGION`` with ``VALID`` set: ``WIDTH`` outside 10 to 16, ``BASE`` not a multiple of ``1 << WIDTH``, a region reaching past ``INDEX_DEPTH``, or a region that overlaps any other valid set of any tenant, enabled or not, including the tenant's other set.
 - ``SELECT`` in V4: a position byte above 63.
@@ -631,7 +670,7 @@ Tenant T has five 48-bit counters at 0x800 + 0x40 x T + 8 x c, with the low 32 b
      - MISS results of T
    * - 3
      - ``BACKPRESSURE``
-     - Cycles in which a head key of T waits for budget
+     - Cycles in which a head key of T waits for admission, as defined in `Admission`_
    * - 4
      - ``UPDATE_SLOT``
      - Update slots granted to commands of T
@@ -661,7 +700,11 @@ Where requests meet
    * - A ``FENCE`` or ``EPOCH_FLIP`` taken in the cycle a first pass of the same tenant is granted
      - The pass belongs before the fence or flip.
    * - Result port stalled
-     - Results wait in the reorder buffers. A source whose 128 slots are taken stops admitting keys. The pipeline never stalls.
+     - Results wait in the reorder buffers. A source whose ``ROB_SLOTS`` slots are taken stops admitting keys. The pipeline never stalls.
+   * - A headroom key of a tenant and a new key of the same tenant, with budget for one
+     - The headroom key converts. The new key takes a headroom entry of its source if one is free, and otherwise waits.
+   * - A budget cut and keys in transit
+     - xoff follows the cut in the next cycle, admission three cycles later.
    * - ``ERR_STATUS`` clear and a new error in one cycle
      - The bit stays set.
    * - AXI4-Lite read and write in one cycle

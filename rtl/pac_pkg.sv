@@ -28,15 +28,15 @@ package pac_pkg;
   localparam int Sources = 4;
   localparam int SourceWidth = 2;
 `ifdef PAC_SMALL
-  localparam int Entries = 8;               // proof size
-  localparam int EntryWidth = 3;
+  localparam int Entries = 16;              // proof size
+  localparam int EntryWidth = 4;
   localparam int RobSlots = 4;
   localparam int RobSlotWidth = 2;
 `else
   localparam int Entries = 128;             // key buffer
   localparam int EntryWidth = 7;
-  localparam int RobSlots = 128;            // per source
-  localparam int RobSlotWidth = 7;
+  localparam int RobSlots = 2048;           // per source
+  localparam int RobSlotWidth = 11;
 `endif
   localparam int Banks = 8;
   localparam int BankWidth = 192;
@@ -89,12 +89,32 @@ package pac_pkg;
   // RESET VALUES
   localparam logic [WeightWidth-1:0] DefaultWeight = 8'd1;
   localparam logic [BudgetWidth-1:0] DefaultLimit = 8'd24;
+`ifdef PAC_SMALL
+  localparam logic [BudgetWidth-1:0] DefaultReserve = 8'd0;  // proof size, 16 reserves of 4 do not fit
+`else
   localparam logic [BudgetWidth-1:0] DefaultReserve = 8'd4;
-  localparam logic [BudgetWidth-1:0] DefaultXoffLevel = 8'd1;
+`endif
+  localparam logic [BudgetWidth-1:0] DefaultXoffLevel = 8'd3;
   localparam logic [GapWidth-1:0] DefaultUpdateGap = 7'd8;
   localparam int LimitMin = 4;
-  localparam int LimitMax = 68;
+  localparam int LimitMax = 28;
   localparam int ReserveMin = 4;
+
+  // TRANSIT AND HEADROOM
+  // A sender stops starting keys of a tenant one cycle after its xoff bit rises, so a
+  // source can hold StopWindow keys on the port and two in its slice.
+  localparam int StopWindow = 1;
+  localparam int SliceDepth = 2;
+  localparam int TransitKeys = StopWindow + SliceDepth;
+`ifdef PAC_SMALL
+  localparam int HeadroomPerSource = 2;     // proof size
+`else
+  localparam int HeadroomPerSource = TransitKeys;
+`endif
+  localparam int HeadroomEntries = Sources * HeadroomPerSource;
+  localparam int ReserveSumMax = Entries - HeadroomEntries;
+  localparam int BudgetCutDelay = TransitKeys;  // cycles before a budget cut reaches admission
+  localparam int ReserveRaiseMargin = TransitKeys + 1;
   localparam int UpdateGapMin = 2;
   localparam int UpdateGapMax = 64;
 
