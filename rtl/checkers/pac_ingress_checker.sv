@@ -7,11 +7,14 @@ module pac_ingress_checker
     input logic            [    Sources-1:0]                    key_tvalid,
     input logic            [    Sources-1:0]                    key_tready,
     input logic            [    Sources-1:0][KeyTdataWidth-1:0] key_tdata,
-    input logic            [    Tenants-1:0]                    kb_ig_budget_ok,
+    input logic            [    Tenants-1:0]                    kb_ig_ordinary_ok,
+    input logic            [    Sources-1:0]                    kb_ig_headroom_free,
     input logic            [    Sources-1:0]                    rob_ig_full,
     input logic            [    Sources-1:0][ RobSlotWidth-1:0] rob_ig_tail,
     input logic                                                 ig_kb_push_ig1,
     input pac_stored_key_t                                      ig_kb_key_ig1,
+    input logic            [    Tenants-1:0]                    ig_kb_tenant_push_ig1,
+    input logic                                                 ig_kb_headroom_ig1,
     input logic                                                 ig_rob_alloc_ig1,
     input logic            [SourceWidth-1:0]                    ig_rob_source_ig1,
     input logic            [    Tenants-1:0]                    ig_regs_stall,
@@ -49,15 +52,32 @@ module pac_ingress_checker
   assert property (ig_kb_push_ig1 |-> $onehot(grant_ig1) && grant_ig1[winner_source])
   else $error("push with grant %b for source %0d", grant_ig1, winner_source);
 
+  // A head key is admitted as an ordinary key when its tenant may take one, and
+  // otherwise into a free headroom entry of its source.
+  logic [TenantWidth-1:0] winner_tenant;
+  logic                   winner_ordinary;
+
+  assign winner_tenant   = ig_kb_key_ig1.key.tenant;
+  assign winner_ordinary = kb_ig_ordinary_ok[winner_tenant];
+
   a_push_admissible :
-  assert property (ig_kb_push_ig1 |-> head_valid_ig1[winner_source]
-      && kb_ig_budget_ok[ig_kb_key_ig1.key.tenant] && !rob_ig_full[winner_source])
+  assert property (ig_kb_push_ig1 |-> head_valid_ig1[winner_source] && !rob_ig_full[winner_source]
+      && (winner_ordinary || kb_ig_headroom_free[winner_source]))
   else
     $error(
-        "key of tenant %0d from source %0d pushed without budget or slot",
-        ig_kb_key_ig1.key.tenant,
+        "key of tenant %0d from source %0d pushed without budget, headroom or slot",
+        winner_tenant,
         winner_source
     );
+
+  a_push_kind :
+  assert property (ig_kb_push_ig1 |-> ig_kb_headroom_ig1 == !winner_ordinary)
+  else $error("key of tenant %0d pushed as the wrong kind", winner_tenant);
+
+  a_push_tenant_onehot :
+  assert property (ig_kb_tenant_push_ig1 == (ig_kb_push_ig1 ? Tenants'(1) << winner_tenant
+      : Tenants'(0)))
+  else $error("one-hot push %h for tenant %0d", ig_kb_tenant_push_ig1, winner_tenant);
 
   a_push_fields :
   assert property (ig_kb_push_ig1 |-> ig_kb_key_ig1 == winner)
@@ -94,10 +114,18 @@ module pac_ingress_checker
     assert property (passed_over[source] < WaitWidth'(Sources))
     else $error("source %0d admissible and passed over %0d times", source, passed_over[source]);
 
+    logic blocked;
+
+    assign blocked = head_valid_ig1[source] && !kb_ig_ordinary_ok[head_key_ig1[source].tenant]
+        && !kb_ig_headroom_free[source];
+
     a_stall_counted :
-    assert property (head_valid_ig1[source] && !kb_ig_budget_ok[head_key_ig1[source].tenant]
-        |-> ig_regs_stall[head_key_ig1[source].tenant])
+    assert property (blocked |-> ig_regs_stall[head_key_ig1[source].tenant])
     else $error("source %0d waits for budget without a stall", source);
+
+    a_blocked_not_admissible :
+    assert property (blocked |-> !admissible_ig1[source])
+    else $error("source %0d admissible with neither budget nor headroom", source);
 
     // Upstream must hold a key it presents until it is taken.
     a_upstream_holds :
@@ -107,11 +135,22 @@ module pac_ingress_checker
     else $error("source %0d withdrew or changed a waiting key", source);
   end
 
-  for (genvar tenant = 0; tenant < Tenants; tenant++) begin : g_tenant
-    a_stall_needs_cause :
-    assert property (ig_regs_stall[tenant] |-> !kb_ig_budget_ok[tenant])
-    else $error("stall reported for tenant %0d with budget", tenant);
+  // A stall needs a blocked head key of the tenant on some source.
+  logic [Tenants-1:0] stall_cause;
+
+  always_comb begin
+    stall_cause = '0;
+    for (int source = 0; source < Sources; source++) begin
+      if (head_valid_ig1[source] && !kb_ig_ordinary_ok[head_key_ig1[source].tenant]
+          && !kb_ig_headroom_free[source]) begin
+        stall_cause[head_key_ig1[source].tenant] = 1'b1;
+      end
+    end
   end
+
+  a_stall_needs_cause :
+  assert property (ig_regs_stall == stall_cause)
+  else $error("stall %h reported, blocked tenants %h", ig_regs_stall, stall_cause);
 
 endmodule
 

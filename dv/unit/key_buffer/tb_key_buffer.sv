@@ -16,8 +16,8 @@ module tb_key_buffer;
   localparam int TdataChunks = (KeyTdataWidth + 31) / 32;
   localparam int ContextChunks = ($bits(pac_context_t) + 31) / 32;
   localparam int ResultChunks = ($bits(pac_result_t) + 31) / 32;
-  localparam int ReserveRaiseMargin = 4;  // free shared entries a raise must leave
   localparam int WriteSpacing = 4;  // cycles between two register writes at the least
+  localparam int SettingAges = BudgetCutDelay + 1;
 
   // DUT SIGNALS
   logic                                                 clk;
@@ -29,7 +29,10 @@ module tb_key_buffer;
   pac_tenant_cfg_t [    Tenants-1:0]                    regs_tenant_cfg;
   logic                                                 ig_kb_push_ig1;
   pac_stored_key_t                                      ig_kb_key_ig1;
-  logic            [    Tenants-1:0]                    kb_ig_budget_ok;
+  logic            [    Tenants-1:0]                    ig_kb_tenant_push_ig1;
+  logic                                                 ig_kb_headroom_ig1;
+  logic            [    Tenants-1:0]                    kb_ig_ordinary_ok;
+  logic            [    Sources-1:0]                    kb_ig_headroom_free;
   logic                                                 ig_rob_alloc_ig1;
   logic            [SourceWidth-1:0]                    ig_rob_source_ig1;
   logic            [    Sources-1:0]                    rob_ig_full;
@@ -46,19 +49,22 @@ module tb_key_buffer;
   pac_complete_t                                        bm_complete_rb0;
 
   pac_ingress u_ingress (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .key_tvalid       (key_tvalid),
-      .key_tready       (key_tready),
-      .key_tdata        (key_tdata),
-      .kb_ig_budget_ok  (kb_ig_budget_ok),
-      .rob_ig_full      (rob_ig_full),
-      .rob_ig_tail      (rob_ig_tail),
-      .ig_kb_push_ig1   (ig_kb_push_ig1),
-      .ig_kb_key_ig1    (ig_kb_key_ig1),
-      .ig_rob_alloc_ig1 (ig_rob_alloc_ig1),
-      .ig_rob_source_ig1(ig_rob_source_ig1),
-      .ig_regs_stall    (ig_regs_stall)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .key_tvalid           (key_tvalid),
+      .key_tready           (key_tready),
+      .key_tdata            (key_tdata),
+      .kb_ig_ordinary_ok    (kb_ig_ordinary_ok),
+      .kb_ig_headroom_free  (kb_ig_headroom_free),
+      .rob_ig_full          (rob_ig_full),
+      .rob_ig_tail          (rob_ig_tail),
+      .ig_kb_push_ig1       (ig_kb_push_ig1),
+      .ig_kb_key_ig1        (ig_kb_key_ig1),
+      .ig_kb_tenant_push_ig1(ig_kb_tenant_push_ig1),
+      .ig_kb_headroom_ig1   (ig_kb_headroom_ig1),
+      .ig_rob_alloc_ig1     (ig_rob_alloc_ig1),
+      .ig_rob_source_ig1    (ig_rob_source_ig1),
+      .ig_regs_stall        (ig_regs_stall)
   );
 
   pac_key_buffer u_key_buffer (
@@ -67,7 +73,10 @@ module tb_key_buffer;
       .regs_tenant_cfg           (regs_tenant_cfg),
       .ig_kb_push_ig1            (ig_kb_push_ig1),
       .ig_kb_key_ig1             (ig_kb_key_ig1),
-      .kb_ig_budget_ok           (kb_ig_budget_ok),
+      .ig_kb_tenant_push_ig1     (ig_kb_tenant_push_ig1),
+      .ig_kb_headroom_ig1        (ig_kb_headroom_ig1),
+      .kb_ig_ordinary_ok         (kb_ig_ordinary_ok),
+      .kb_ig_headroom_free       (kb_ig_headroom_free),
       .key_xoff                  (key_xoff),
       .kb_sched_ready_nonempty   (kb_sched_ready_nonempty),
       .kb_sched_wait_nonempty    (kb_sched_wait_nonempty),
@@ -89,12 +98,18 @@ module tb_key_buffer;
   // MODEL TYPES
   typedef struct {
     pac_stored_key_t stored;
+    bit              headroom;      // admitted into a headroom entry
     int              entry;
     logic            generation;
     int              passes_total;
     int              passes_done;
     pac_context_t    chain;
   } key_record_t;
+
+  typedef struct {
+    pac_stored_key_t stored;
+    bit              headroom;
+  } waiting_t;
 
   typedef struct {
     pac_pass_kind_e         kind;
@@ -111,6 +126,7 @@ module tb_key_buffer;
   int source_rate[Sources];
   logic [Tenants-1:0] source_tenants[Sources];
   int rob_capacity[Sources];
+  bit honour_xoff;
   int sched_idle_percent;
   int sched_update_percent;
   int sched_next_percent;
@@ -125,26 +141,35 @@ module tb_key_buffer;
   int edge_raise_percent;
 
   // REFERENCE STATE
+  // ordinary[t] counts the ordinary keys of tenant t, headroom[t][s] its headroom
+  // keys that came in on source s.
   pac_key_t accepted[Sources][$];
-  pac_stored_key_t wait_ref[Tenants][$];
+  waiting_t wait_ref[Tenants][$];
   key_record_t ready_ref[Tenants][$];
   expected_pass_t expected_ks0[$];
   flight_t flight[$];
-  int occupancy[Tenants];
-  int occupancy_prev[Tenants];
+  int ordinary[Tenants];
+  int headroom[Tenants][Sources];
   int rob_outstanding[Sources];
   logic [RobSlotWidth-1:0] rob_tail[Sources];
   bit entry_owned[Entries];
   bit handshake_last[Sources];
+  logic [Tenants-1:0] xoff_last;
   int last_winner;
   int allocations;
   int cycles_since_reset;
   pac_tenant_cfg_t [Tenants-1:0] cfg_target;  // written by the phases, driven at the next cycle
-  pac_tenant_cfg_t [Tenants-1:0] cfg_delay1;
-  pac_tenant_cfg_t [Tenants-1:0] cfg_delay2;
+  pac_tenant_cfg_t [Tenants-1:0] setting_age[SettingAges];  // settings of k cycles ago, from 1
   int shared_free_seen;  // as the register block sees it in the commit cycle
   int cycles_since_write;
   logic [TagWidth-1:0] next_tag;
+
+  // Decisions of this cycle, from the state at its start
+  bit convert_ref[Tenants];
+  int convert_source_ref[Tenants];
+  bit ordinary_ref[Tenants];
+  bit headroom_free_ref[Sources];
+  int shared_free_admit;
 
   // Events driven in this cycle
   bit complete_now;
@@ -158,7 +183,7 @@ module tb_key_buffer;
   longint keys_done;
   longint passes_seen;
 
-  // Coverage of the cases the lists must handle in one cycle
+  // Coverage of the cases the lists and the budget must handle in one cycle
   longint cover_wait_append_pop;
   longint cover_wait_append_pop_single;
   longint cover_ready_append_pop;
@@ -168,6 +193,7 @@ module tb_key_buffer;
   longint cover_free_pop_append_single;
   longint cover_all_operations_one_tenant;
   longint cover_budget_stall;
+  longint cover_headroom_stall;
   longint cover_xoff;
   longint cover_rob_full;
   longint cover_reserve_admit_pool_full;
@@ -177,6 +203,15 @@ module tb_key_buffer;
   longint cover_raise_refused;
   longint cover_raise_pool_in_use;
   longint cover_update_marker;
+  longint cover_headroom_push;
+  longint cover_headroom_push_with_budget;
+  longint cover_conversion;
+  longint cover_conversions_together;
+  longint cover_conversion_contended;
+  longint cover_conversion_release;
+  longint cover_headroom_release;
+  longint cover_source_headroom_full;
+  longint cover_reserve_unbacked;  // a raise reached admission after conversions took its margin
 
   // CHECK REPORTING
   task automatic fail(input string message);
@@ -234,8 +269,8 @@ module tb_key_buffer;
   endfunction
 
   // BUDGET REFERENCE
-  // Straight from the budget rule: the smaller of the limit room and the
-  // unused reserve plus the free shared pool, never below zero.
+  // Straight from the budget rule: the smaller of the limit room and the unused
+  // reserve plus the free shared entries, never below zero.
   function automatic int reserve_total(input pac_tenant_cfg_t [Tenants-1:0] cfg);
     int total = 0;
     for (int tenant = 0; tenant < Tenants; tenant++) begin
@@ -244,39 +279,107 @@ module tb_key_buffer;
     return total;
   endfunction
 
-  function automatic int shared_used(input int held[Tenants],
-                                     input pac_tenant_cfg_t [Tenants-1:0] cfg);
+  function automatic int shared_used(input pac_tenant_cfg_t [Tenants-1:0] cfg);
     int total = 0;
     for (int tenant = 0; tenant < Tenants; tenant++) begin
-      if (held[tenant] > int'(cfg[tenant].reserve)) begin
-        total += held[tenant] - int'(cfg[tenant].reserve);
+      if (ordinary[tenant] > int'(cfg[tenant].reserve)) begin
+        total += ordinary[tenant] - int'(cfg[tenant].reserve);
       end
     end
     return total;
   endfunction
 
-  function automatic int budget(input int tenant, input int held[Tenants],
-                                input pac_tenant_cfg_t [Tenants-1:0] cfg);
+  function automatic int shared_free_of(input pac_tenant_cfg_t [Tenants-1:0] cfg);
+    return ReserveSumMax - reserve_total(cfg) - shared_used(cfg);
+  endfunction
+
+  function automatic int budget_of(input pac_tenant_cfg_t setting, input int held,
+                                   input int shared_free);
     int limit_room;
-    int reserve_left;
     int pooled;
     int result;
-    limit_room   = int'(cfg[tenant].limit) - held[tenant];
-    reserve_left = int'(cfg[tenant].reserve) - held[tenant];
-    if (reserve_left < 0) begin
-      reserve_left = 0;
-    end
-    pooled = reserve_left + (Entries - reserve_total(cfg)) - shared_used(held, cfg);
-    result = limit_room < pooled ? limit_room : pooled;
+    limit_room = int'(setting.limit) - held;
+    pooled     = (int'(setting.reserve) > held ? int'(setting.reserve) - held : 0) + shared_free;
+    result     = limit_room < pooled ? limit_room : pooled;
     return result < 0 ? 0 : result;
+  endfunction
+
+  function automatic int headroom_of(input int tenant);
+    int total = 0;
+    for (int source = 0; source < Sources; source++) begin
+      total += headroom[tenant][source];
+    end
+    return total;
+  endfunction
+
+  function automatic int source_headroom(input int source);
+    int total = 0;
+    for (int tenant = 0; tenant < Tenants; tenant++) begin
+      total += headroom[tenant][source];
+    end
+    return total;
+  endfunction
+
+  function automatic int held_of(input int tenant);
+    return ordinary[tenant] + headroom_of(tenant);
   endfunction
 
   function automatic int total_held();
     int total = 0;
     for (int tenant = 0; tenant < Tenants; tenant++) begin
-      total += occupancy[tenant];
+      total += held_of(tenant);
     end
     return total;
+  endfunction
+
+  // Conversions go first, in tenant order, each from the lowest source with a
+  // headroom key of the tenant. A tenant at or above its reserve takes a shared
+  // entry for its conversion. Admission then sees the shared entries left.
+  function automatic void decide();
+    pac_tenant_cfg_t [Tenants-1:0] cfg;
+    int shared_free;
+    int waiting;
+    cfg = setting_age[BudgetCutDelay];
+    shared_free = shared_free_of(cfg);
+    shared_free_admit = shared_free;
+    waiting = 0;
+    for (int tenant = 0; tenant < Tenants; tenant++) begin
+      convert_ref[tenant] = 1'b0;
+      convert_source_ref[tenant] = 0;
+      if (headroom_of(
+              tenant
+          ) > 0 && budget_of(
+              cfg[tenant], ordinary[tenant], shared_free
+          ) > 0) begin
+        convert_ref[tenant] = 1'b1;
+        for (int source = Sources - 1; source >= 0; source--) begin
+          if (headroom[tenant][source] > 0) begin
+            convert_source_ref[tenant] = source;
+          end
+        end
+        if (ordinary[tenant] >= int'(cfg[tenant].reserve)) begin
+          shared_free--;
+        end
+      end else if (headroom_of(
+              tenant
+          ) > 0 && ordinary[tenant] < int'(cfg[tenant].limit) &&
+              ordinary[tenant] >= int'(cfg[tenant].reserve)) begin
+        waiting++;
+      end
+    end
+    for (int tenant = 0; tenant < Tenants; tenant++) begin
+      ordinary_ref[tenant] = headroom_of(tenant) == 0 &&
+          budget_of(cfg[tenant], ordinary[tenant], shared_free) > 0;
+    end
+    for (int source = 0; source < Sources; source++) begin
+      headroom_free_ref[source] = source_headroom(source) < HeadroomPerSource;
+      if (!headroom_free_ref[source]) begin
+        cover_source_headroom_full++;
+      end
+    end
+    if (waiting > 0 && shared_free_admit > 0) begin
+      cover_conversion_contended++;
+    end
   endfunction
 
   // MODEL RESET
@@ -302,8 +405,10 @@ module tb_key_buffer;
     for (int tenant = 0; tenant < Tenants; tenant++) begin
       wait_ref[tenant].delete();
       ready_ref[tenant].delete();
-      occupancy[tenant]      = 0;
-      occupancy_prev[tenant] = 0;
+      ordinary[tenant] = 0;
+      for (int source = 0; source < Sources; source++) begin
+        headroom[tenant][source] = 0;
+      end
     end
     for (int entry = 0; entry < Entries; entry++) begin
       entry_owned[entry] = 1'b0;
@@ -316,8 +421,9 @@ module tb_key_buffer;
     last_winner        = Sources - 1;
     allocations        = 0;
     cycles_since_reset = 0;
-    shared_free_seen   = Entries - Tenants * int'(DefaultReserve);
+    shared_free_seen   = ReserveSumMax - Tenants * int'(DefaultReserve);
     cycles_since_write = WriteSpacing;
+    xoff_last          = '0;
   endtask
 
   // DRIVE: INPUTS OF ONE CYCLE
@@ -334,6 +440,8 @@ module tb_key_buffer;
     complete_now               = 1'b0;
   endtask
 
+  // The BUFFER rules of the register block, with its view of the free shared
+  // entries in the cycle of the write.
   task automatic drive_config();
     int tenant;
     int limit;
@@ -341,6 +449,7 @@ module tb_key_buffer;
     int level;
     int reserves;
     int raise;
+    int current;
     regs_tenant_cfg = cfg_target;
     cycles_since_write++;
     if (cycles_since_write < WriteSpacing || $urandom_range(99) >= config_write_percent) begin
@@ -348,30 +457,30 @@ module tb_key_buffer;
     end
     // The register block applies a whole BUFFER write or nothing.
     tenant = pick_tenant(config_tenants);
+    current = int'(regs_tenant_cfg[tenant].reserve);
     limit = $urandom_range(LimitMax, LimitMin);
     reserve = ($urandom_range(99) < reserve_change_percent) ? $urandom_range(limit, ReserveMin) :
-        int'(regs_tenant_cfg[tenant].reserve);
-    level = $urandom_range(LimitMax, 0);
+        current;
     if (shared_free_seen >= ReserveRaiseMargin && $urandom_range(99) < edge_raise_percent) begin
       // a raise that takes all the room left, or one entry more
-      limit = LimitMax;
-      reserve = int'(regs_tenant_cfg[tenant].reserve) + shared_free_seen - ReserveRaiseMargin
-          + $urandom_range(1, 0);
+      limit   = LimitMax;
+      reserve = current + shared_free_seen - ReserveRaiseMargin + $urandom_range(1, 0);
     end
-    reserves = reserve_total(regs_tenant_cfg) - int'(regs_tenant_cfg[tenant].reserve) + reserve;
-    raise = reserve - int'(regs_tenant_cfg[tenant].reserve);
+    level = $urandom_range((limit < reserve ? limit : reserve) - 1, 0);
+    reserves = reserve_total(regs_tenant_cfg) - current + reserve;
+    raise = reserve - current;
     cycles_since_write = 0;
-    if (reserve > limit || reserves > Entries) begin
+    if (reserve > limit || reserves > ReserveSumMax) begin
       return;
     end
-    if (reserve != int'(regs_tenant_cfg[tenant].reserve) && !kb_regs_empty[tenant]) begin
+    if (reserve != current && !kb_regs_empty[tenant]) begin
       return;
     end
     if (raise > 0 && raise + ReserveRaiseMargin > shared_free_seen) begin
       cover_raise_refused++;
       return;
     end
-    if (raise > 0 && shared_free_seen < Entries - reserve_total(regs_tenant_cfg)) begin
+    if (raise > 0 && shared_free_seen < ReserveSumMax - reserve_total(regs_tenant_cfg)) begin
       cover_raise_pool_in_use++;
     end
     cfg_target[tenant].limit      = BudgetWidth'(limit);
@@ -380,19 +489,23 @@ module tb_key_buffer;
     regs_tenant_cfg               = cfg_target;
   endtask
 
+  // A source that honours xoff starts no key of a tenant whose xoff bit was high
+  // in the cycle before.
   task automatic drive_sources();
     logic [TdataChunks*32-1:0] bits;
+    logic [       Tenants-1:0] allowed;
     for (int source = 0; source < Sources; source++) begin
       if (key_tvalid[source] && !handshake_last[source]) begin
         continue;
       end
       key_tvalid[source] = 1'b0;
-      if (source_tenants[source] != '0 && $urandom_range(99) < source_rate[source]) begin
+      allowed = source_tenants[source] & (honour_xoff ? ~xoff_last : '1);
+      if (allowed != '0 && $urandom_range(99) < source_rate[source]) begin
         for (int chunk = 0; chunk < TdataChunks; chunk++) begin
           bits[chunk*32+:32] = $urandom();
         end
         key_tdata[source] = bits[KeyTdataWidth-1:0];
-        key_tdata[source][KeyWidth-1:0] = random_key(pick_tenant(source_tenants[source]));
+        key_tdata[source][KeyWidth-1:0] = random_key(pick_tenant(allowed));
         key_tvalid[source] = 1'b1;
       end
     end
@@ -488,51 +601,67 @@ module tb_key_buffer;
   endtask
 
   // SAMPLE: REGISTERED OUTPUTS AGAINST THE REFERENCE
+  // Admission flags follow the settings of BudgetCutDelay cycles ago, xoff and
+  // the free shared count those of the cycle before.
   task automatic check_state();
-    pac_tenant_cfg_t [Tenants-1:0] cfg;
-    bit                            expect_ok;
+    pac_tenant_cfg_t [Tenants-1:0] now;
+    bit                            active;
     bit                            expect_xoff;
-    int                            shared;
-    int                            pool;
-    int                            shared_free;
-    cfg    = cfg_delay2;
-    shared = shared_used(occupancy, cfg);
-    pool   = Entries - reserve_total(cfg);
-    shared_free = pool - shared_used(occupancy_prev, cfg);
-    if (shared_free < 0) begin
-      shared_free = 0;
+    int                            shared_free_now;
+    int                            report;
+    now    = setting_age[1];
+    active = cycles_since_reset > 0;
+    decide();
+    shared_free_now = shared_free_of(now);
+    report = shared_free_now < 0 ? 0 : shared_free_now;
+    if (active && int'(kb_regs_shared_free) != report) begin
+      fail($sformatf("%0d free shared entries reported, expected %0d", kb_regs_shared_free, report
+           ));
     end
-    if (int'(kb_regs_shared_free) != shared_free) begin
-      fail($sformatf(
-           "%0d free shared entries reported, expected %0d", kb_regs_shared_free, shared_free));
-    end
-    if (shared > pool) begin
-      fail($sformatf("shared usage %0d above the pool of %0d", shared, pool));
+    for (int source = 0; source < Sources; source++) begin
+      if (kb_ig_headroom_free[source] != (active && headroom_free_ref[source])) begin
+        fail($sformatf(
+             "source %0d headroom flag %b with %0d headroom keys",
+             source,
+             kb_ig_headroom_free[source],
+             source_headroom(
+                 source
+             )
+             ));
+      end
     end
     for (int tenant = 0; tenant < Tenants; tenant++) begin
-      expect_ok = cycles_since_reset > 0 && budget(tenant, occupancy, cfg) > 0;
-      expect_xoff = cycles_since_reset > 0 &&
-          budget(tenant, occupancy_prev, cfg) <= int'(cfg[tenant].xoff_level);
-      if (kb_ig_budget_ok[tenant] != expect_ok) begin
+      expect_xoff = active && budget_of(now[tenant], ordinary[tenant], shared_free_now) -
+          headroom_of(tenant) <= int'(now[tenant].xoff_level);
+      if (kb_ig_ordinary_ok[tenant] != (active && ordinary_ref[tenant])) begin
         fail($sformatf(
-             "tenant %0d budget_ok %b, expected %b (held %0d, limit %0d, reserve %0d, shared %0d of %0d)",
+             "tenant %0d ordinary flag %b (ordinary %0d, headroom %0d, limit %0d, reserve %0d, free shared %0d)",
              tenant,
-             kb_ig_budget_ok[tenant],
-             expect_ok,
-             occupancy[tenant],
-             cfg[tenant].limit,
-             cfg[tenant].reserve,
-             shared,
-             pool
+             kb_ig_ordinary_ok[tenant],
+             ordinary[tenant],
+             headroom_of(
+                 tenant
+             ),
+             setting_age[BudgetCutDelay][tenant].limit,
+             setting_age[BudgetCutDelay][tenant].reserve,
+             shared_free_admit
              ));
       end
       if (key_xoff[tenant] != expect_xoff) begin
-        fail($sformatf("tenant %0d xoff %b, expected %b", tenant, key_xoff[tenant], expect_xoff));
-      end
-      if (kb_regs_empty[tenant] != (occupancy[tenant] == 0)) begin
         fail($sformatf(
-             "tenant %0d empty %b with %0d held", tenant, kb_regs_empty[tenant], occupancy[tenant]
+             "tenant %0d xoff %b, expected %b (ordinary %0d, headroom %0d)",
+             tenant,
+             key_xoff[tenant],
+             expect_xoff,
+             ordinary[tenant],
+             headroom_of(
+                 tenant
+             )
              ));
+      end
+      if (kb_regs_empty[tenant] != (held_of(tenant) == 0)) begin
+        fail($sformatf(
+             "tenant %0d empty %b with %0d held", tenant, kb_regs_empty[tenant], held_of(tenant)));
       end
       if (kb_sched_wait_nonempty[tenant] != (wait_ref[tenant].size() > 0)) begin
         fail($sformatf(
@@ -551,18 +680,24 @@ module tb_key_buffer;
              ));
       end
       // Guaranteed entries, stated on their own
-      if (cycles_since_reset > 0 && occupancy[tenant] < int'(cfg[tenant].reserve)
-          && occupancy[tenant] < int'(cfg[tenant].limit) && !kb_ig_budget_ok[tenant]) begin
+      if (active && headroom_of(
+              tenant
+          ) == 0 && shared_free_admit >= 0 && ordinary[tenant] <
+              int'(setting_age[BudgetCutDelay][tenant].reserve) && ordinary[tenant] <
+              int'(setting_age[BudgetCutDelay][tenant].limit) && !kb_ig_ordinary_ok[tenant]) begin
         fail($sformatf(
              "tenant %0d below its reserve (%0d of %0d) without budget",
              tenant,
-             occupancy[tenant],
-             cfg[tenant].reserve
+             ordinary[tenant],
+             setting_age[BudgetCutDelay][tenant].reserve
              ));
       end
-      if (occupancy[tenant] > int'(cfg[tenant].limit)) begin
+      if (ordinary[tenant] > int'(now[tenant].limit)) begin
         cover_limit_below_occupancy++;
       end
+    end
+    if (shared_free_admit < 0) begin
+      cover_reserve_unbacked++;
     end
     if (total_held() > Entries) begin
       fail($sformatf("%0d keys held in %0d entries", total_held(), Entries));
@@ -617,15 +752,21 @@ module tb_key_buffer;
   task automatic check_ingress();
     logic [Sources-1:0] admissible;
     logic [Tenants-1:0] stall;
+    logic [Tenants-1:0] onehot;
     int                 winner;
     int                 tenant;
+    bit                 ordinary_head;
     admissible = '0;
     stall      = '0;
     for (int source = 0; source < Sources; source++) begin
       if (accepted[source].size() > 0) begin
         tenant = int'(accepted[source][0].tenant);
-        if (!kb_ig_budget_ok[tenant]) begin
+        ordinary_head = cycles_since_reset > 0 && ordinary_ref[tenant];
+        if (!ordinary_head && !(cycles_since_reset > 0 && headroom_free_ref[source])) begin
           stall[tenant] = 1'b1;
+          if (!headroom_free_ref[source]) begin
+            cover_headroom_stall++;
+          end
         end else if (!rob_ig_full[source]) begin
           admissible[source] = 1'b1;
         end
@@ -645,6 +786,10 @@ module tb_key_buffer;
            "push %b alloc %b with admissible heads %b", ig_kb_push_ig1, ig_rob_alloc_ig1, admissible
            ));
       return;
+    end
+    onehot = ig_kb_push_ig1 ? Tenants'(1) << ig_kb_key_ig1.key.tenant : '0;
+    if (ig_kb_tenant_push_ig1 != onehot) begin
+      fail($sformatf("one-hot push %h, expected %h", ig_kb_tenant_push_ig1, onehot));
     end
     if (!ig_kb_push_ig1) begin
       return;
@@ -669,21 +814,33 @@ module tb_key_buffer;
            rob_tail[winner]
            ));
     end
+    if (ig_kb_headroom_ig1 != !ordinary_ref[int'(accepted[winner][0].tenant)]) begin
+      fail($sformatf(
+           "source %0d pushed a key of tenant %0d as %s",
+           winner,
+           accepted[winner][0].tenant,
+           ig_kb_headroom_ig1 ? "headroom" : "ordinary"
+           ));
+    end
     last_winner = winner;
   endtask
 
   // SAMPLE: APPLY THE EVENTS OF THE CYCLE
+  // Conversions come first, then the completion and the push.
   task automatic apply_events();
-    int             tenant;
-    int             source;
-    int             free_list;
-    bit             push_now;
-    bit             release_now;
-    bit             recirculate_now;
-    int             push_tenant;
-    int             grant_tenant;
-    expected_pass_t expected;
+    int                            tenant;
+    int                            source;
+    int                            free_list;
+    int                            converted;
+    bit                            push_now;
+    bit                            release_now;
+    bit                            recirculate_now;
+    int                            push_tenant;
+    int                            grant_tenant;
+    expected_pass_t                expected;
+    pac_tenant_cfg_t [Tenants-1:0] cfg;
 
+    cfg = setting_age[BudgetCutDelay];
     push_now = ig_kb_push_ig1;
     push_tenant = int'(ig_kb_key_ig1.key.tenant);
     release_now = complete_now && !complete_recirculate;
@@ -719,12 +876,15 @@ module tb_key_buffer;
         && push_tenant == int'(complete_record.stored.key.tenant)) begin
       cover_all_operations_one_tenant++;
     end
-    if (push_now && occupancy[push_tenant] < int'(cfg_delay2[push_tenant].reserve) && shared_used(
-            occupancy, cfg_delay2
-        ) >= Entries - reserve_total(
-            cfg_delay2
-        )) begin
+    if (push_now && !ig_kb_headroom_ig1 && ordinary[push_tenant] < int'(cfg[push_tenant].reserve)
+        && shared_free_admit <= 0) begin
       cover_reserve_admit_pool_full++;
+    end
+    if (push_now && ig_kb_headroom_ig1) begin
+      cover_headroom_push++;
+      if (budget_of(cfg[push_tenant], ordinary[push_tenant], shared_free_admit) > 0) begin
+        cover_headroom_push_with_budget++;
+      end
     end
 
     // Grant at SC0, taken before this cycle's appends
@@ -736,7 +896,10 @@ module tb_key_buffer;
         fail($sformatf("first pass granted to tenant %0d with no waiting key", grant_tenant));
         expected.kind = PassNone;
       end else begin
-        expected.record.stored       = wait_ref[grant_tenant].pop_front();
+        waiting_t waiting;
+        waiting                      = wait_ref[grant_tenant].pop_front();
+        expected.record.stored       = waiting.stored;
+        expected.record.headroom     = waiting.headroom;
         expected.record.generation   = sched_grant_generation_sc0;
         expected.record.passes_total = $urandom_range(max_passes, 1);
         expected.record.passes_done  = 0;
@@ -751,6 +914,25 @@ module tb_key_buffer;
     end
     expected_ks0.push_back(expected);
 
+    // Conversions
+    converted = 0;
+    for (int index = 0; index < Tenants; index++) begin
+      if (convert_ref[index]) begin
+        headroom[index][convert_source_ref[index]]--;
+        ordinary[index]++;
+        converted++;
+        if (release_now && int'(complete_record.stored.key.tenant) == index) begin
+          cover_conversion_release++;
+        end
+      end
+    end
+    if (converted > 0) begin
+      cover_conversion++;
+    end
+    if (converted > 1) begin
+      cover_conversions_together++;
+    end
+
     // Completion at RB0
     if (recirculate_now) begin
       ready_ref[int'(complete_record.stored.key.tenant)].push_back(complete_record);
@@ -758,7 +940,12 @@ module tb_key_buffer;
     if (release_now) begin
       tenant = int'(complete_record.stored.key.tenant);
       source = int'(complete_record.stored.source);
-      occupancy[tenant]--;
+      if (complete_record.headroom && headroom[tenant][source] > 0) begin
+        headroom[tenant][source]--;
+        cover_headroom_release++;
+      end else begin
+        ordinary[tenant]--;
+      end
       rob_outstanding[source]--;
       entry_owned[complete_record.entry] = 1'b0;
       keys_done++;
@@ -767,12 +954,24 @@ module tb_key_buffer;
     // Push at IG1
     if (push_now) begin
       source = int'(ig_kb_key_ig1.source);
-      wait_ref[push_tenant].push_back(ig_kb_key_ig1);
-      occupancy[push_tenant]++;
+      wait_ref[push_tenant].push_back('{stored: ig_kb_key_ig1, headroom: ig_kb_headroom_ig1});
+      if (ig_kb_headroom_ig1) begin
+        headroom[push_tenant][source]++;
+      end else begin
+        ordinary[push_tenant]++;
+      end
       rob_outstanding[source]++;
       rob_tail[source] = rob_tail[source] + 1'b1;
       void'(accepted[source].pop_front());
       allocations++;
+    end
+
+    // Admission and conversion never take shared entries that are not free, so
+    // in the settings of this cycle shared_free ends no lower than zero or than
+    // it began.
+    if (shared_free_of(cfg) < (shared_free_admit < 0 ? shared_free_admit : 0)) begin
+      fail($sformatf(
+           "free shared entries fell from %0d to %0d", shared_free_admit, shared_free_of(cfg)));
     end
 
     // Handshakes at the ports
@@ -819,7 +1018,8 @@ module tb_key_buffer;
 
     #SampleDelay;
     if (!rst_n) begin
-      if (key_tready != '0 || key_xoff != '0 || kb_ig_budget_ok != '0 || ig_kb_push_ig1) begin
+      if (key_tready != '0 || key_xoff != '0 || kb_ig_ordinary_ok != '0
+          || kb_ig_headroom_free != '0 || ig_kb_push_ig1) begin
         fail("ports active in reset");
       end
       reset_model();
@@ -827,14 +1027,14 @@ module tb_key_buffer;
       check_state();
       check_pass();
       check_ingress();
-      for (int tenant = 0; tenant < Tenants; tenant++) begin
-        occupancy_prev[tenant] = occupancy[tenant];
-      end
       apply_events();
       cycles_since_reset++;
+      xoff_last = key_xoff;
     end
-    cfg_delay2 = cfg_delay1;
-    cfg_delay1 = regs_tenant_cfg;
+    for (int age = SettingAges - 1; age > 1; age--) begin
+      setting_age[age] = setting_age[age-1];
+    end
+    setting_age[1]   = regs_tenant_cfg;
     shared_free_seen = int'(kb_regs_shared_free);
   endtask
 
@@ -845,6 +1045,7 @@ module tb_key_buffer;
       source_tenants[source] = '1;
       rob_capacity[source]   = RobSlots;
     end
+    honour_xoff            = 1'b0;
     sched_idle_percent     = 10;
     sched_update_percent   = 5;
     sched_next_percent     = 80;
@@ -922,9 +1123,10 @@ module tb_key_buffer;
     passes_seen   = 0;
     reset_request = 1'b0;
     reset_hold    = 0;
-    cfg_delay1    = default_cfg();
-    cfg_delay2    = default_cfg();
-    key_tdata     = '0;
+    for (int age = 0; age < SettingAges; age++) begin
+      setting_age[age] = default_cfg();
+    end
+    key_tdata = '0;
     drive_idle();
 
     // Give the asynchronous reset an edge before the first clock, whatever
@@ -1006,6 +1208,27 @@ module tb_key_buffer;
     pipe_min_latency      = 2;
     pipe_complete_percent = 80;
     run("full", 4000);
+    pipe_in_order      = 1'b1;
+    sched_idle_percent = 45;
+    run("full", 3000);
+    drain();
+
+    // Senders that honour xoff, with limits cut and raised under them
+    cfg_target = default_cfg();
+    set_defaults();
+    honour_xoff            = 1'b1;
+    source_rate[0]         = 100;
+    source_rate[1]         = 100;
+    source_rate[2]         = 100;
+    source_rate[3]         = 100;
+    source_tenants[0]      = 16'h000f;
+    source_tenants[1]      = 16'h00f3;
+    source_tenants[2]      = 16'h0f03;
+    source_tenants[3]      = 16'hf003;
+    sched_idle_percent     = 30;
+    config_write_percent   = 20;
+    reserve_change_percent = 10;
+    run("honoured", 4000);
     drain();
 
     // One tenant on every source, so list operations meet
@@ -1046,6 +1269,7 @@ module tb_key_buffer;
     require("free list pop and append, one entry", cover_free_pop_append_single);
     require("all operations, one tenant", cover_all_operations_one_tenant);
     require("budget stall", cover_budget_stall);
+    require("stall with headroom taken", cover_headroom_stall);
     require("xoff", cover_xoff);
     require("reorder buffer full", cover_rob_full);
     require("reserve admitted, pool used up", cover_reserve_admit_pool_full);
@@ -1055,6 +1279,16 @@ module tb_key_buffer;
     require("update marker", cover_update_marker);
     require("reserve raise refused for shared room", cover_raise_refused);
     require("reserve raised with the pool in use", cover_raise_pool_in_use);
+    require("headroom admission", cover_headroom_push);
+    require("headroom admission behind a headroom key", cover_headroom_push_with_budget);
+    require("source headroom taken", cover_source_headroom_full);
+    require("conversion", cover_conversion);
+    require("conversions of several tenants", cover_conversions_together);
+    require("conversion short of shared entries", cover_conversion_contended);
+    require("conversion and release, one tenant", cover_conversion_release);
+    require("headroom key released", cover_headroom_release);
+    $display("  cycles with shared_free below zero after a reserve raise: %0d",
+             cover_reserve_unbacked);
     $display("%0d keys accepted, %0d done, %0d passes, %0d cycles", keys_accepted, keys_done,
              passes_seen, cycle);
 
