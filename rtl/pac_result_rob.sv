@@ -1,7 +1,9 @@
 // Per-source reorder buffers that return results in acceptance order.
 module pac_result_rob
   import pac_pkg::*;
-(
+#(
+    parameter int ROB_SLOTS = RobSlots
+) (
     input logic clk,
     input logic rst_n,
 
@@ -20,9 +22,40 @@ module pac_result_rob
     output logic [ResultWidth-1:0] result_tdata
 );
 
-  localparam int QueueDepth = 2;
+  // SIZES
+  localparam int RobSlotsMin = RobSlots < 128 ? RobSlots : 128;
+  localparam int SlotIndexWidth = $clog2(ROB_SLOTS);
+  localparam int CountWidth = SlotIndexWidth + 1;
+  localparam int StorageLatency = 2;  // registered row select
+  localparam int QueueDepth = 2;  // output stage
   localparam int QueuePointerWidth = 1;
   localparam int QueueCountWidth = 2;
+  localparam int HeldMax = QueueDepth + 1;  // output stage plus the storage read register
+  localparam int HeldWidth = 3;
+
+  if (ROB_SLOTS < RobSlotsMin || ROB_SLOTS > RobSlots || (ROB_SLOTS & (ROB_SLOTS - 1)) != 0)
+  begin : g_bad_slots
+    $error(
+        "pac_result_rob: ROB_SLOTS %0d is not a power of two from %0d to %0d",
+        ROB_SLOTS,
+        RobSlotsMin,
+        RobSlots
+    );
+  end
+
+  // STORED RESULT
+  // The source comes from the RAM that held the result and the reserved bits
+  // are 0, so neither is stored.
+  typedef struct packed {
+    pac_status_e                 status;
+    logic [TenantWidth-1:0]      tenant;
+    logic [PriorityWidth-1:0]    rule_priority;
+    logic [ResultIndexWidth-1:0] rule_index;
+    logic [ActionWidth-1:0]      action;
+    logic [TagWidth-1:0]         tag;
+  } slot_entry_t;
+
+  localparam int SlotEntryWidth = $bits(slot_entry_t);
 
   // ALLOCATION DECODE
   logic [Sources-1:0] alloc_ig1;
@@ -35,12 +68,17 @@ module pac_result_rob
   end
 
   // FILL DECODE
-  logic [Sources-1:0]               fill_rb0;
-  logic [Sources-1:0][RobSlots-1:0] slot_set_rb0;
+  logic                                     fill_any_rb0;
+  logic [SlotIndexWidth-1:0]                fill_slot_rb0;
+  logic [       Sources-1:0]                fill_rb0;
+  logic [       Sources-1:0][ROB_SLOTS-1:0] slot_set_rb0;
+
+  assign fill_any_rb0  = bm_complete_rb0.valid && !bm_complete_rb0.recirculate;
+  assign fill_slot_rb0 = bm_complete_rb0.rob_slot[SlotIndexWidth-1:0];
 
   always_comb begin
     fill_rb0 = '0;
-    if (bm_complete_rb0.valid && !bm_complete_rb0.recirculate) begin
+    if (fill_any_rb0) begin
       fill_rb0[bm_complete_rb0.source] = 1'b1;
     end
   end
@@ -49,34 +87,34 @@ module pac_result_rob
     for (int source = 0; source < Sources; source++) begin
       slot_set_rb0[source] = '0;
       if (fill_rb0[source]) begin
-        slot_set_rb0[source][bm_complete_rb0.rob_slot] = 1'b1;
+        slot_set_rb0[source][fill_slot_rb0] = 1'b1;
       end
     end
   end
 
   // HEAD PICK
-  logic [        Sources-1:0][    RobSlots-1:0] slot_ready;
-  logic [        Sources-1:0][RobSlotWidth-1:0] head_rb1;
-  logic [        Sources-1:0]                   head_ready_rb1;
-  logic [        Sources-1:0]                   read_request_rb1;
-  logic [        Sources-1:0]                   read_rb1;
-  logic                                         read_valid_rb1;
-  logic [    SourceWidth-1:0]                   read_source_rb1;
-  logic                                         queue_space_rb1;
-  logic [QueueCountWidth-1:0]                   queue_count_rb2;
-  logic                                         read_valid_rb2;
+  // Each head has a registered ready bit, so the pick never waits for the
+  // select over all slots of a source.
+  logic [        Sources-1:0][     ROB_SLOTS-1:0] slot_ready;
+  logic [        Sources-1:0][SlotIndexWidth-1:0] head_rb1;
+  logic [        Sources-1:0][SlotIndexWidth-1:0] head_after_rb1;
+  logic [        Sources-1:0]                     head_ready_rb1;
+  logic [        Sources-1:0]                     read_request_rb1;
+  logic [        Sources-1:0]                     read_rb1;
+  logic                                           read_valid_rb1;
+  logic [    SourceWidth-1:0]                     read_source_rb1;
+  logic [      HeldWidth-1:0]                     held_count_rb1;
+  logic                                           read_space_rb1;
+  logic                                           read_valid_rb2;
+  logic                                           output_valid_rb3;
+  logic [QueueCountWidth-1:0]                     queue_count_rb3;
 
-  always_comb begin
-    for (int source = 0; source < Sources; source++) begin
-      head_ready_rb1[source] = slot_ready[source][head_rb1[source]];
-    end
-  end
-
-  // A read is issued only when the queue can take its data whatever the port
+  // A read is issued only when its result will find room whatever the port
   // does, so result_tready never reaches the head pick.
-  assign queue_space_rb1 = (queue_count_rb2 + QueueCountWidth'(read_valid_rb2))
-                           < QueueCountWidth'(QueueDepth);
-  assign read_request_rb1 = queue_space_rb1 ? head_ready_rb1 : '0;
+  assign held_count_rb1 = HeldWidth'(queue_count_rb3) + HeldWidth'(output_valid_rb3)
+                          + HeldWidth'(read_valid_rb2);
+  assign read_space_rb1 = held_count_rb1 < HeldWidth'(HeldMax);
+  assign read_request_rb1 = read_space_rb1 ? head_ready_rb1 : '0;
 
   pac_rr_arbiter #(
       .N(Sources)
@@ -99,8 +137,8 @@ module pac_result_rob
   end
 
   // SLOT READY BITS
-  logic [Sources-1:0][RobSlots-1:0] slot_clear_rb1;
-  logic [Sources-1:0][RobSlots-1:0] slot_ready_next;
+  logic [Sources-1:0][ROB_SLOTS-1:0] slot_clear_rb1;
+  logic [Sources-1:0][ROB_SLOTS-1:0] slot_ready_next;
 
   always_comb begin
     for (int source = 0; source < Sources; source++) begin
@@ -108,7 +146,8 @@ module pac_result_rob
       if (read_rb1[source]) begin
         slot_clear_rb1[source][head_rb1[source]] = 1'b1;
       end
-      slot_ready_next[source] = (slot_ready[source] & ~slot_clear_rb1[source]) | slot_set_rb0[source];
+      slot_ready_next[source] = (slot_ready[source] & ~slot_clear_rb1[source])
+                                | slot_set_rb0[source];
     end
   end
 
@@ -120,65 +159,142 @@ module pac_result_rob
     end
   end
 
-  // HEAD, TAIL AND FULL
+  // RELEASE
+  logic                   output_leave_rb3;
+  logic [SourceWidth-1:0] output_source_rb3;
+  logic [    Sources-1:0] release_rb3;
+
+  always_comb begin
+    release_rb3 = '0;
+    if (output_leave_rb3) begin
+      release_rb3[output_source_rb3] = 1'b1;
+    end
+  end
+
+  // HEAD, TAIL AND COUNT
+  logic [Sources-1:0][SlotIndexWidth-1:0] tail_ig1;
+  logic [Sources-1:0][CountWidth-1:0] slot_count;  // slots taken and not released
+
   for (genvar source = 0; source < Sources; source++) begin : g_pointers
+    logic head_fill_rb0;
+    logic head_after_fill_rb0;
+    logic head_ready_next;
     logic full_next;
+
+    // Next head ready bit
+    // After a read the new head is the slot after the old one, which the read
+    // does not clear. A fill in this cycle is not yet in the ready bits.
+    assign head_fill_rb0 = fill_rb0[source] && fill_slot_rb0 == head_rb1[source];
+    assign head_after_fill_rb0 = fill_rb0[source] && fill_slot_rb0 == head_after_rb1[source];
+
+    always_comb begin
+      if (read_rb1[source]) begin
+        head_ready_next = slot_ready[source][head_after_rb1[source]] || head_after_fill_rb0;
+      end else begin
+        head_ready_next = head_ready_rb1[source] || head_fill_rb0;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_ready_rb1[source] <= 1'b0;
+      end else begin
+        head_ready_rb1[source] <= head_ready_next;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_rb1[source]       <= '0;
+        head_after_rb1[source] <= SlotIndexWidth'(1);
+      end else if (read_rb1[source]) begin
+        head_rb1[source]       <= head_after_rb1[source];
+        head_after_rb1[source] <= head_after_rb1[source] + SlotIndexWidth'(1);
+      end
+    end
+
+    // Tail and full
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tail_ig1[source] <= '0;
+      end else if (alloc_ig1[source]) begin
+        tail_ig1[source] <= tail_ig1[source] + SlotIndexWidth'(1);
+      end
+    end
+
+    assign rob_ig_tail[source] = RobSlotWidth'(tail_ig1[source]);
+
+    // The increment and decrement come from the count alone, so the late
+    // allocation only selects between them.
+    logic [CountWidth-1:0] slot_count_up;
+    logic [CountWidth-1:0] slot_count_down;
+
+    assign slot_count_up   = slot_count[source] + CountWidth'(1);
+    assign slot_count_down = slot_count[source] - CountWidth'(1);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_count[source] <= '0;
+      end else if (alloc_ig1[source] && !release_rb3[source]) begin
+        slot_count[source] <= slot_count_up;
+      end else if (!alloc_ig1[source] && release_rb3[source]) begin
+        slot_count[source] <= slot_count_down;
+      end
+    end
 
     always_comb begin
       full_next = rob_ig_full[source];
-      if (read_rb1[source]) begin
+      if (release_rb3[source]) begin
         full_next = 1'b0;
       end else if (alloc_ig1[source]) begin
-        full_next = (rob_ig_tail[source] + RobSlotWidth'(1)) == head_rb1[source];
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        head_rb1[source] <= '0;
-      end else if (read_rb1[source]) begin
-        head_rb1[source] <= head_rb1[source] + RobSlotWidth'(1);
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        rob_ig_tail[source] <= '0;
-      end else if (alloc_ig1[source]) begin
-        rob_ig_tail[source] <= rob_ig_tail[source] + RobSlotWidth'(1);
+        full_next = slot_count[source] == CountWidth'(ROB_SLOTS - 1);
       end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         rob_ig_full[source] <= 1'b0;
-      end else if (read_rb1[source] || alloc_ig1[source]) begin
+      end else if (release_rb3[source] || alloc_ig1[source]) begin
         rob_ig_full[source] <= full_next;
       end
     end
   end
 
   // SLOT STORAGE
-  logic [Sources-1:0][ResultWidth-1:0] slot_data_rb2;
+  // One RAM per source, read at the head. The read address comes straight
+  // from the head register, and only the read enable waits for the pick.
+  slot_entry_t                                   write_entry_rb0;
+  logic        [Sources-1:0][SlotEntryWidth-1:0] read_entry_rb3;
+
+  always_comb begin
+    write_entry_rb0.status        = bm_complete_rb0.result.status;
+    write_entry_rb0.tenant        = bm_complete_rb0.result.tenant;
+    write_entry_rb0.rule_priority = bm_complete_rb0.result.rule_priority;
+    write_entry_rb0.rule_index    = bm_complete_rb0.result.rule_index;
+    write_entry_rb0.action        = bm_complete_rb0.result.action;
+    write_entry_rb0.tag           = bm_complete_rb0.result.tag;
+  end
 
   for (genvar source = 0; source < Sources; source++) begin : g_storage
     pac_ram_1r1w #(
-        .DEPTH(RobSlots),
-        .WIDTH(ResultWidth)
+        .DEPTH       (ROB_SLOTS),
+        .WIDTH       (SlotEntryWidth),
+        .READ_LATENCY(StorageLatency)
     ) u_slot_ram (
         .clk          (clk),
         .write_enable (fill_rb0[source]),
-        .write_address(bm_complete_rb0.rob_slot),
-        .write_data   (bm_complete_rb0.result),
+        .write_address(fill_slot_rb0),
+        .write_data   (write_entry_rb0),
         .read_enable  (read_rb1[source]),
         .read_address (head_rb1[source]),
-        .read_data    (slot_data_rb2[source])
+        .read_data    (read_entry_rb3[source])
     );
   end
 
-  // READ RETURN
+  // READ PIPELINE
+  // The storage read register is the last stage before the output stage. Its
+  // result keeps the slot until it moves on.
   logic [SourceWidth-1:0] read_source_rb2;
-  logic [ResultWidth-1:0] read_data_rb2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -196,56 +312,89 @@ module pac_result_rob
     end
   end
 
-  assign read_data_rb2 = slot_data_rb2[read_source_rb2];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      output_valid_rb3 <= 1'b0;
+    end else if (read_valid_rb2 || output_leave_rb3) begin
+      output_valid_rb3 <= read_valid_rb2;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      output_source_rb3 <= '0;
+    end else if (read_valid_rb2) begin
+      output_source_rb3 <= read_source_rb2;
+    end
+  end
+
+  slot_entry_t output_entry_rb3;
+  pac_result_t output_result_rb3;
+
+  assign output_entry_rb3 = read_entry_rb3[output_source_rb3];
+
+  always_comb begin
+    output_result_rb3               = '0;
+    output_result_rb3.status        = output_entry_rb3.status;
+    output_result_rb3.source        = output_source_rb3;
+    output_result_rb3.tenant        = output_entry_rb3.tenant;
+    output_result_rb3.rule_priority = output_entry_rb3.rule_priority;
+    output_result_rb3.rule_index    = output_entry_rb3.rule_index;
+    output_result_rb3.action        = output_entry_rb3.action;
+    output_result_rb3.tag           = output_entry_rb3.tag;
+  end
 
   // OUTPUT QUEUE
-  logic [       QueueDepth-1:0][ResultWidth-1:0] queue_data_rb2;
-  logic [QueuePointerWidth-1:0]                  queue_read_pointer_rb2;
-  logic [QueuePointerWidth-1:0]                  queue_write_pointer_rb2;
-  logic                                          queue_empty_rb2;
-  logic                                          queue_push_rb2;
-  logic                                          queue_pop_rb2;
+  logic [       QueueDepth-1:0][ResultWidth-1:0] queue_data_rb3;
+  logic [QueuePointerWidth-1:0]                  queue_read_pointer_rb3;
+  logic [QueuePointerWidth-1:0]                  queue_write_pointer_rb3;
+  logic                                          queue_empty_rb3;
+  logic                                          queue_full_rb3;
+  logic                                          queue_push_rb3;
+  logic                                          queue_pop_rb3;
 
-  assign queue_empty_rb2 = queue_count_rb2 == '0;
-  assign queue_pop_rb2   = !queue_empty_rb2 && result_tready;
+  assign queue_empty_rb3  = queue_count_rb3 == '0;
+  assign queue_full_rb3   = queue_count_rb3 == QueueCountWidth'(QueueDepth);
+  assign queue_pop_rb3    = !queue_empty_rb3 && result_tready;
+  assign output_leave_rb3 = output_valid_rb3 && (!queue_full_rb3 || result_tready);
 
-  // Returning data bypasses an empty queue so that an idle result leaves one
-  // cycle after its read.
-  assign queue_push_rb2  = read_valid_rb2 && !(queue_empty_rb2 && result_tready);
+  // The read result bypasses an empty queue so that an idle result leaves in
+  // the cycle it arrives.
+  assign queue_push_rb3   = output_leave_rb3 && !(queue_empty_rb3 && result_tready);
 
   always_ff @(posedge clk) begin
-    if (queue_push_rb2) begin
-      queue_data_rb2[queue_write_pointer_rb2] <= read_data_rb2;
+    if (queue_push_rb3) begin
+      queue_data_rb3[queue_write_pointer_rb3] <= output_result_rb3;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queue_write_pointer_rb2 <= '0;
-    end else if (queue_push_rb2) begin
-      queue_write_pointer_rb2 <= queue_write_pointer_rb2 + QueuePointerWidth'(1);
+      queue_write_pointer_rb3 <= '0;
+    end else if (queue_push_rb3) begin
+      queue_write_pointer_rb3 <= queue_write_pointer_rb3 + QueuePointerWidth'(1);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queue_read_pointer_rb2 <= '0;
-    end else if (queue_pop_rb2) begin
-      queue_read_pointer_rb2 <= queue_read_pointer_rb2 + QueuePointerWidth'(1);
+      queue_read_pointer_rb3 <= '0;
+    end else if (queue_pop_rb3) begin
+      queue_read_pointer_rb3 <= queue_read_pointer_rb3 + QueuePointerWidth'(1);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queue_count_rb2 <= '0;
-    end else if (queue_push_rb2 != queue_pop_rb2) begin
-      queue_count_rb2 <= queue_push_rb2 ? queue_count_rb2 + QueueCountWidth'(1)
-                                        : queue_count_rb2 - QueueCountWidth'(1);
+      queue_count_rb3 <= '0;
+    end else if (queue_push_rb3 != queue_pop_rb3) begin
+      queue_count_rb3 <= queue_push_rb3 ? queue_count_rb3 + QueueCountWidth'(1)
+                                        : queue_count_rb3 - QueueCountWidth'(1);
     end
   end
 
   // RESULT PORT
-  assign result_tvalid = !queue_empty_rb2 || read_valid_rb2;
-  assign result_tdata  = queue_empty_rb2 ? read_data_rb2 : queue_data_rb2[queue_read_pointer_rb2];
+  assign result_tvalid = !queue_empty_rb3 || output_valid_rb3;
+  assign result_tdata  = queue_empty_rb3 ? output_result_rb3 : queue_data_rb3[queue_read_pointer_rb3];
 
 endmodule

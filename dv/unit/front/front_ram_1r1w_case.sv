@@ -3,7 +3,8 @@ module front_ram_1r1w_case #(
     parameter int DEPTH = 128,
     parameter int WIDTH = 64,
     parameter int OPERATIONS = 3000,
-    parameter int STREAM = 0
+    parameter int STREAM = 0,
+    parameter int READ_LATENCY = (DEPTH * WIDTH > 4096 && DEPTH > 128) ? 2 : 1
 ) (
     input  logic clk,
     output logic done,
@@ -23,8 +24,9 @@ module front_ram_1r1w_case #(
   logic [       WIDTH-1:0] read_data;
 
   pac_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .DEPTH       (DEPTH),
+      .WIDTH       (WIDTH),
+      .READ_LATENCY(READ_LATENCY)
   ) u_ram (
       .clk          (clk),
       .write_enable (write_enable),
@@ -36,8 +38,9 @@ module front_ram_1r1w_case #(
   );
 
   // MODEL
-  logic [WIDTH-1:0] model  [DEPTH];
-  bit               written[DEPTH];
+  logic [WIDTH-1:0] model       [DEPTH];
+  bit               written     [DEPTH];
+  int               written_list[    $];
 
   function automatic logic [WIDTH-1:0] random_word();
     logic [Chunks*ChunkWidth-1:0] bits;
@@ -52,11 +55,14 @@ module front_ram_1r1w_case #(
     int               seed;
     bit               four_state;
     logic             probe;
-    bit               check_pending;
-    bit               expected_known;
-    logic [WIDTH-1:0] expected;
+    bit               check_pending [READ_LATENCY];
+    bit               expected_known[READ_LATENCY];
+    logic [WIDTH-1:0] expected      [READ_LATENCY];
+    bit               holding;
+    logic [WIDTH-1:0] held_data;
     int               checked;
     int               unwritten;
+    int               held;
     int               read_target;
     int               write_target;
     bit               do_read;
@@ -69,11 +75,16 @@ module front_ram_1r1w_case #(
     write_data = '0;
     read_enable = 1'b0;
     read_address = '0;
-    check_pending = 1'b0;
-    expected_known = 1'b0;
-    expected = '0;
+    for (int stage = 0; stage < READ_LATENCY; stage++) begin
+      check_pending[stage]  = 1'b0;
+      expected_known[stage] = 1'b0;
+      expected[stage]       = '0;
+    end
+    holding = 1'b0;
+    held_data = '0;
     checked = 0;
     unwritten = 0;
+    held = 0;
 
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
@@ -83,15 +94,18 @@ module front_ram_1r1w_case #(
     probe = 1'bx;
     four_state = $isunknown(probe);
 
-    for (int operation = 0; operation <= OPERATIONS; operation++) begin
+    for (int operation = 0; operation < OPERATIONS + READ_LATENCY; operation++) begin
       @(negedge clk);
 
-      if (check_pending) begin
-        if (expected_known) begin
+      // The read issued READ_LATENCY cycles ago is due. In other cycles the
+      // data of the last read must hold.
+      if (check_pending[READ_LATENCY-1]) begin
+        if (expected_known[READ_LATENCY-1]) begin
           checked++;
-          if (read_data !== expected) begin
+          if (read_data !== expected[READ_LATENCY-1]) begin
             failures++;
-            $error("ram_1r1w %0dx%0d: read %h, expected %h", DEPTH, WIDTH, read_data, expected);
+            $error("ram_1r1w %0dx%0d: read %h, expected %h", DEPTH, WIDTH, read_data,
+                   expected[READ_LATENCY-1]);
           end
         end else begin
           unwritten++;
@@ -100,15 +114,33 @@ module front_ram_1r1w_case #(
             $error("ram_1r1w %0dx%0d: unwritten word read as %h", DEPTH, WIDTH, read_data);
           end
         end
+        holding   = 1'b1;
+        held_data = read_data;
+      end else if (holding) begin
+        held++;
+        if (read_data !== held_data) begin
+          failures++;
+          $error("ram_1r1w %0dx%0d: read data changed to %h without a read, held %h", DEPTH, WIDTH,
+                 read_data, held_data);
+        end
       end
-      check_pending = 1'b0;
+      for (int stage = READ_LATENCY - 1; stage > 0; stage--) begin
+        check_pending[stage]  = check_pending[stage-1];
+        expected_known[stage] = expected_known[stage-1];
+        expected[stage]       = expected[stage-1];
+      end
+      check_pending[0] = 1'b0;
 
       // Reads of the word written in the same cycle are left out, because
       // callers never issue them.
       do_write = operation < OPERATIONS && $urandom_range(99) < 40;
       do_read = operation < OPERATIONS && $urandom_range(99) < 55;
+      // Half of the reads go to written words, which are few in a deep array.
       write_target = int'($urandom_range(DEPTH - 1));
       read_target = int'($urandom_range(DEPTH - 1));
+      if (written_list.size() != 0 && $urandom_range(1) == 0) begin
+        read_target = written_list[$urandom_range(written_list.size()-1)];
+      end
       if (do_write && do_read && write_target == read_target) begin
         do_read = 1'b0;
       end
@@ -116,27 +148,28 @@ module front_ram_1r1w_case #(
       read_enable  = do_read;
       read_address = AddressWidth'(read_target);
       if (do_read) begin
-        check_pending = 1'b1;
-        expected_known = written[read_target];
-        expected = model[read_target];
+        check_pending[0]  = 1'b1;
+        expected_known[0] = written[read_target];
+        expected[0]       = model[read_target];
       end
 
       write_enable = do_write;
       write_address = AddressWidth'(write_target);
       write_data = random_word();
       if (do_write) begin
+        if (!written[write_target]) written_list.push_back(write_target);
         model[write_target]   = write_data;
         written[write_target] = 1'b1;
       end
     end
 
-    if (checked == 0 || (four_state && unwritten == 0)) begin
+    if (checked == 0 || held == 0 || (four_state && unwritten == 0)) begin
       failures++;
-      $error("ram_1r1w %0dx%0d: too few reads checked (%0d known, %0d unwritten)", DEPTH, WIDTH,
-             checked, unwritten);
+      $error("ram_1r1w %0dx%0d: too few reads checked (%0d known, %0d unwritten, %0d held)", DEPTH,
+             WIDTH, checked, unwritten, held);
     end
-    $display("ram_1r1w %0dx%0d: %0d reads checked, %0d unwritten reads", DEPTH, WIDTH, checked,
-             unwritten);
+    $display("ram_1r1w %0dx%0d, read latency %0d: %0d reads checked, %0d unwritten reads, %0d held",
+             DEPTH, WIDTH, READ_LATENCY, checked, unwritten, held);
     done = 1'b1;
   end
 

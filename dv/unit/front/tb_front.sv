@@ -10,7 +10,8 @@ module tb_front;
   localparam int FullIndexDepth = 65536;
   localparam int CycleLimit = 4 * FullIndexDepth + 2 * PipelineOperations;
   localparam int SpCases = 8;
-  localparam int TwoPortCases = 7;
+  localparam int TwoPortCases = 10;
+  localparam int ReorderEntryWidth = 57;  // result without source and reserved bits
   localparam int Cases = SpCases + TwoPortCases + 3;
 
   logic             clk;
@@ -189,6 +190,42 @@ module tb_front;
       .clk     (clk),
       .done    (done[SpCases+6]),
       .failures(failures[SpCases+6])
+  );
+
+  front_ram_1r1w_case #(
+      .DEPTH       (RobSlots),
+      .WIDTH       (ReorderEntryWidth),
+      .OPERATIONS  (RamOperations),
+      .STREAM      (18),
+      .READ_LATENCY(2)
+  ) u_1r1w_reorder_rows (
+      .clk     (clk),
+      .done    (done[SpCases+7]),
+      .failures(failures[SpCases+7])
+  );
+
+  front_ram_1r1w_case #(
+      .DEPTH       (128),
+      .WIDTH       (ResultWidth),
+      .OPERATIONS  (RamOperations),
+      .STREAM      (19),
+      .READ_LATENCY(2)
+  ) u_1r1w_registered_row (
+      .clk     (clk),
+      .done    (done[SpCases+8]),
+      .failures(failures[SpCases+8])
+  );
+
+  front_ram_1r1w_case #(
+      .DEPTH       (16),
+      .WIDTH       (ReorderEntryWidth),
+      .OPERATIONS  (RamOperations),
+      .STREAM      (20),
+      .READ_LATENCY(2)
+  ) u_1r1w_registered_flops (
+      .clk     (clk),
+      .done    (done[SpCases+9]),
+      .failures(failures[SpCases+9])
   );
 
   // KEY SELECTION AND INDEX STAGE

@@ -1,15 +1,19 @@
 // Unit testbench of the result reorder buffers against a per-source queue model.
-module tb_result_rob;
+module tb_result_rob #(
+    parameter int ROB_SLOTS = pac_pkg::RobSlots
+);
   import pac_pkg::*;
 
-  localparam int WatchdogCycles = 400000;
+  localparam int TbRobSlots = ROB_SLOTS;
   localparam int ErrorLimit = 20;
-  localparam int DrainCycles = 4000;
-  localparam int PhaseCycles = 6000;
+  localparam int AllSlots = Sources * TbRobSlots;
+  localparam int DrainCycles = 2 * AllSlots + 1000;
+  localparam int PhaseCycles = 4 * TbRobSlots + 2000;
   localparam int Phases = 10;
-  localparam int HeldMax = 2;  // results read but not yet sent
-  localparam int IdleLatency = 2;
-  localparam int AllSlots = Sources * RobSlots;
+  localparam int WatchdogCycles = (Phases + 8) * PhaseCycles + 4 * DrainCycles;
+  localparam int StageDepth = 2;  // results released and not yet sent
+  localparam int HeldMax = 3;  // results read and not yet sent
+  localparam int IdleLatency = 3;  // fill to result_tvalid
 
   // CLOCK
   bit   clk;
@@ -29,7 +33,9 @@ module tb_result_rob;
   logic                                              result_tready;
   logic          [ResultWidth-1:0]                   result_tdata;
 
-  pac_result_rob u_dut (
+  pac_result_rob #(
+      .ROB_SLOTS(TbRobSlots)
+  ) u_dut (
       .clk              (clk),
       .rst_n            (rst_n),
       .ig_rob_alloc_ig1 (ig_rob_alloc_ig1),
@@ -62,6 +68,7 @@ module tb_result_rob;
   int unsigned stall_percent;
   int unsigned oldest_percent;
   int force_alloc_source;  // -1 for none
+  int only_alloc_source;  // -1 for any
   bit force_complete_oldest;
 
   // STATISTICS
@@ -89,6 +96,7 @@ module tb_result_rob;
   function automatic logic [ResultWidth-1:0] random_result(int unsigned source);
     pac_result_t result;
     result = {$urandom(), $urandom()};
+    result.pad = '0;
     result.source = SourceWidth'(source);
     return result;
   endfunction
@@ -139,14 +147,14 @@ module tb_result_rob;
                      "source %0d tail %0d, expected %0d",
                      source,
                      rob_ig_tail[source],
-                     model_tail[source] % RobSlots
+                     model_tail[source] % TbRobSlots
                      ));
       end
-      if (rob_ig_full[source] && outstanding[source] < RobSlots) begin
+      if (rob_ig_full[source] && outstanding[source] < TbRobSlots) begin
         report_error($sformatf(
                      "source %0d full with %0d results outstanding", source, outstanding[source]));
       end
-      if (!rob_ig_full[source] && outstanding[source] >= RobSlots + HeldMax) begin
+      if (!rob_ig_full[source] && outstanding[source] >= TbRobSlots + StageDepth) begin
         report_error($sformatf(
                      "source %0d not full with %0d results outstanding", source, outstanding[source]
                      ));
@@ -255,7 +263,7 @@ module tb_result_rob;
 
     open_count = 0;
     for (int candidate = 0; candidate < Sources; candidate++) begin
-      if (!rob_ig_full[candidate]) begin
+      if (!rob_ig_full[candidate] && (only_alloc_source < 0 || only_alloc_source == candidate)) begin
         open_sources[open_count] = candidate;
         open_count++;
       end
@@ -278,7 +286,7 @@ module tb_result_rob;
     entry.data = random_result(source);
     pending.push_back(entry);
     expected[source].push_back(entry.data);
-    model_tail[source] = (model_tail[source] + 1) % RobSlots;
+    model_tail[source] = (model_tail[source] + 1) % TbRobSlots;
     outstanding[source]++;
     allocations++;
   endtask
@@ -423,18 +431,25 @@ module tb_result_rob;
     drain("throughput");
   endtask
 
+  // Profile 3 sends all keys on one source behind a slow port, so that the
+  // source fills and its slots wrap while the others drain.
   task automatic random_phase(int unsigned profile, int unsigned reset_at);
+    only_alloc_source = -1;
     case (profile % 5)
       0: set_knobs(50, 60, 90, 20, 0, 10);
       1: set_knobs(90, 25, 60, 20, 1, 0);
       2: set_knobs(70, 90, 100, 10, 0, 50);
-      3: set_knobs(80, 70, 15, 30, 2, 5);
+      3: begin
+        set_knobs(80, 70, 15, 30, 2, 5);
+        only_alloc_source = int'(profile / 5) % Sources;
+      end
       default: set_knobs(60, 40, 80, 20, 1, 20);
     endcase
     for (int unsigned step = 0; step < PhaseCycles; step++) begin
       if (step == reset_at) apply_reset(1 + $urandom_range(3, 0));
       @(negedge clk);
     end
+    only_alloc_source = -1;
   endtask
 
   // MAIN
@@ -452,6 +467,7 @@ module tb_result_rob;
     clear_model();
     set_knobs(0, 0, 0, 0, 0, 0);
     force_alloc_source = -1;
+    only_alloc_source = -1;
     force_complete_oldest = 1'b0;
     wait_cycles(3);
     release_reset();
