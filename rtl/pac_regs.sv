@@ -1,48 +1,48 @@
-// Register block behind AXI4-Lite, with the per-tenant counters.
+// Register block behind AXI4-Lite, with the counter reads passed to the counter unit.
 module pac_regs
   import pac_pkg::*;
 #(
     parameter int BUCKET_ROWS = 4096,
     parameter int INDEX_DEPTH = 65536
 ) (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
-    input  logic            [  AxilAddrWidth-1:0]      s_axil_awaddr,
-    input  logic                                       s_axil_awvalid,
-    output logic                                       s_axil_awready,
-    input  logic            [  AxilDataWidth-1:0]      s_axil_wdata,
-    input  logic            [AxilDataWidth/8-1:0]      s_axil_wstrb,
-    input  logic                                       s_axil_wvalid,
-    output logic                                       s_axil_wready,
-    output logic            [                1:0]      s_axil_bresp,
-    output logic                                       s_axil_bvalid,
-    input  logic                                       s_axil_bready,
-    input  logic            [  AxilAddrWidth-1:0]      s_axil_araddr,
-    input  logic                                       s_axil_arvalid,
-    output logic                                       s_axil_arready,
-    output logic            [  AxilDataWidth-1:0]      s_axil_rdata,
-    output logic            [                1:0]      s_axil_rresp,
-    output logic                                       s_axil_rvalid,
-    input  logic                                       s_axil_rready,
-    output logic                                       irq,
-    output pac_tenant_cfg_t [        Tenants-1:0]      regs_tenant_cfg,
-    output pac_epoch_cfg_t  [        Tenants-1:0][1:0] regs_epoch_cfg,
-    output logic            [        Tenants-1:0]      regs_active_epoch,
-    output logic            [       GapWidth-1:0]      regs_update_gap,
-    input  logic            [        Tenants-1:0]      sched_regs_fence_pending,
-    input  logic            [        Tenants-1:0]      sched_regs_flip_pending,
-    input  logic            [        Tenants-1:0]      sched_regs_fence_done,
-    input  logic            [        Tenants-1:0]      sched_regs_flip_done,
-    input  logic            [        Tenants-1:0]      kb_regs_empty,
-    input  logic            [    BudgetWidth-1:0]      kb_regs_shared_free,
-    input  logic            [        Tenants-1:0]      key_xoff,
-    input  pac_pass_kind_e                             sched_grant_kind_sc0,
-    input  logic            [    TenantWidth-1:0]      sched_grant_tenant_sc0,
-    input  logic                                       sched_upd_slot_grant_sc0,
-    input  logic            [    TenantWidth-1:0]      upd_sched_slot_tenant,
-    input  logic            [        Tenants-1:0]      ig_regs_stall,
-    input  pac_complete_t                              bm_complete_rb0,
-    input  logic            [        ErrBits-1:0]      upd_regs_error
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic            [     AxilAddrWidth-1:0]      s_axil_awaddr,
+    input  logic                                          s_axil_awvalid,
+    output logic                                          s_axil_awready,
+    input  logic            [     AxilDataWidth-1:0]      s_axil_wdata,
+    input  logic            [   AxilDataWidth/8-1:0]      s_axil_wstrb,
+    input  logic                                          s_axil_wvalid,
+    output logic                                          s_axil_wready,
+    output logic            [                   1:0]      s_axil_bresp,
+    output logic                                          s_axil_bvalid,
+    input  logic                                          s_axil_bready,
+    input  logic            [     AxilAddrWidth-1:0]      s_axil_araddr,
+    input  logic                                          s_axil_arvalid,
+    output logic                                          s_axil_arready,
+    output logic            [     AxilDataWidth-1:0]      s_axil_rdata,
+    output logic            [                   1:0]      s_axil_rresp,
+    output logic                                          s_axil_rvalid,
+    input  logic                                          s_axil_rready,
+    output logic                                          irq,
+    output pac_tenant_cfg_t [           Tenants-1:0]      regs_tenant_cfg,
+    output pac_epoch_cfg_t  [           Tenants-1:0][1:0] regs_epoch_cfg,
+    output logic            [           Tenants-1:0]      regs_active_epoch,
+    output logic            [          GapWidth-1:0]      regs_update_gap,
+    input  logic            [           Tenants-1:0]      sched_regs_fence_pending,
+    input  logic            [           Tenants-1:0]      sched_regs_flip_pending,
+    input  logic            [           Tenants-1:0]      sched_regs_fence_done,
+    input  logic            [           Tenants-1:0]      sched_regs_flip_done,
+    input  logic            [           Tenants-1:0]      kb_regs_empty,
+    input  logic            [       BudgetWidth-1:0]      kb_regs_shared_free,
+    input  logic            [           Tenants-1:0]      key_xoff,
+    input  pac_complete_t                                 bm_complete_rb0,
+    input  logic            [           ErrBits-1:0]      upd_regs_error,
+    output logic            [       TenantWidth-1:0]      regs_counters_tenant_rd1,
+    output logic            [$clog2(CountKinds)-1:0]      regs_counters_kind_rd1,
+    output logic                                          regs_counters_high_rd1,
+    output logic                                          regs_counters_capture_rd1,
+    input  logic            [     AxilDataWidth-1:0]      counters_regs_data_rd1
 );
 
   // MAP CONSTANTS
@@ -54,15 +54,11 @@ module pac_regs
   localparam int CounterWindowFirst = 'h800 >> 6;
   localparam int SelectWords = SelectBits / 4;
   localparam int SelectWordWidth = $clog2(SelectWords);
-  localparam int CounterIndexWidth = 3;
-  localparam int CountLowWidth = 32;
-  localparam int CountHighWidth = CounterWidth - CountLowWidth;
+  localparam int CounterIndexWidth = $clog2(CountKinds);
   localparam int DoneCountWidth = 16;
   localparam int ErrorCountWidth = 32;
   localparam int ReserveSumWidth = 11;
   localparam int RegionEndWidth = IndexAddrWidth + 1;
-  localparam int XoffLevelMax = 68;
-  localparam int ReserveRaiseMargin = 4;  // shared entries a raised reserve leaves free
   localparam logic [7:0] SelectSpareMask = 8'(16'h00FF << SelectPositionWidth);
   localparam logic [ReserveSumWidth-1:0] ReserveSumReset = ReserveSumWidth'(Tenants * DefaultReserve);
   localparam logic [7:0] IdVersion = 8'h01;
@@ -183,26 +179,22 @@ module pac_regs
   endfunction
 
   // STATE
-  logic     [        ErrBits-1:0]                                       err_status_q;
-  logic     [        ErrBits-1:0]                                       irq_enable_q;
-  logic     [ErrorCountWidth-1:0]                                       update_error_count_q;
-  logic     [ErrorCountWidth-1:0]                                       lookup_error_count_q;
-  logic     [        Tenants-1:0][DoneCountWidth-1:0]                   fence_done_count_q;
-  logic     [        Tenants-1:0][DoneCountWidth-1:0]                   flip_done_count_q;
-  logic     [        Tenants-1:0][    CountKinds-1:0][CounterWidth-1:0] count_q;
-  logic     [        Tenants-1:0][    CountKinds-1:0]                   count_carry_q;
-  logic     [ CountHighWidth-1:0]                                       count_shadow_q;
-  logic                                                                 count_shadow_carry_q;
-  logic     [ReserveSumWidth-1:0]                                       reserve_sum_q;
+  logic     [        ErrBits-1:0]                     err_status_q;
+  logic     [        ErrBits-1:0]                     irq_enable_q;
+  logic     [ErrorCountWidth-1:0]                     update_error_count_q;
+  logic     [ErrorCountWidth-1:0]                     lookup_error_count_q;
+  logic     [        Tenants-1:0][DoneCountWidth-1:0] fence_done_count_q;
+  logic     [        Tenants-1:0][DoneCountWidth-1:0] flip_done_count_q;
+  logic     [ReserveSumWidth-1:0]                     reserve_sum_q;
 
   // WRITE CHANNELS
-  logic                                                                 aw_held_q;
-  logic                                                                 w_held_q;
-  logic                                                                 write_started_q;
-  address_t                                                             write_address_q;
-  logic     [  AxilDataWidth-1:0]                                       write_data_q;
-  logic     [AxilDataWidth/8-1:0]                                       write_strobe_q;
-  logic                                                                 write_start_wr0;
+  logic                                               aw_held_q;
+  logic                                               w_held_q;
+  logic                                               write_started_q;
+  address_t                                           write_address_q;
+  logic     [  AxilDataWidth-1:0]                     write_data_q;
+  logic     [AxilDataWidth/8-1:0]                     write_strobe_q;
+  logic                                               write_start_wr0;
 
   assign s_axil_awready  = rst_n && !aw_held_q;
   assign s_axil_wready   = rst_n && !w_held_q;
@@ -299,7 +291,8 @@ module pac_regs
             || int'(write_buffer.limit) > LimitMax
             || int'(write_buffer.reserve) < ReserveMin
             || write_buffer.reserve > write_buffer.limit
-            || int'(write_buffer.xoff_level) > XoffLevelMax;
+            || write_buffer.xoff_level >= write_buffer.limit
+            || write_buffer.xoff_level >= write_buffer.reserve;
       end
       RegRegion: begin
         field_error_wr0 = write_region.valid
@@ -384,16 +377,16 @@ module pac_regs
   // one, to keep the first cycle short. A width above IndexWidthMax fails in the first
   // cycle, so the region end needs one bit above the index address and no more.
   always_comb begin
-    reserve_sum_error_wr1 = write_address_q.name == RegBuffer && int'(reserve_sum_wr1) > Entries;
+    reserve_sum_error_wr1 = write_address_q.name == RegBuffer
+        && int'(reserve_sum_wr1) > ReserveSumMax;
     region_end_error_wr1 = write_address_q.name == RegRegion && write_region.valid
         && int'(region_end_wr1) > INDEX_DEPTH;
     reserve_busy_error_wr1 = write_address_q.name == RegBuffer
         && write_buffer.reserve != regs_tenant_cfg[write_tenant_wr1].reserve
         && !kb_regs_empty[write_tenant_wr1];
-    // A raise must leave room for keys that take a shared entry before the key buffer
-    // uses the smaller pool. One key a cycle can, from the cycle before the commit,
-    // which the free count misses, to the second cycle after it, when the budget flags
-    // still come from the old pool.
+    // A raise must leave room for the keys that take a shared entry before admission
+    // sees the larger reserve, one a cycle for three cycles, and for one more admitted
+    // in the cycle the free count takes to arrive here.
     reserve_short_error_wr1 = write_address_q.name == RegBuffer && reserve_raise_wr1 != '0
         && int'(reserve_raise_wr1) + ReserveRaiseMargin > int'(kb_regs_shared_free);
   end
@@ -499,50 +492,26 @@ module pac_regs
   end
 
   // EVENT SAMPLING
-  logic                   pass_event_q;
-  logic [TenantWidth-1:0] pass_tenant_q;
-  logic                   hit_event_q;
-  logic                   miss_event_q;
-  logic                   lookup_error_event_q;
-  logic [TenantWidth-1:0] result_tenant_q;
-  logic [    Tenants-1:0] stall_event_q;
-  logic                   slot_event_q;
-  logic [TenantWidth-1:0] slot_tenant_q;
-  logic [    ErrBits-1:0] update_error_event_q;
-  logic                   result_done;
-  logic                   unused_complete_fields;
+  logic               lookup_error_event_q;
+  logic [ErrBits-1:0] update_error_event_q;
+  logic               unused_complete_fields;
 
-  assign result_done = bm_complete_rb0.valid && !bm_complete_rb0.recirculate;
-  assign unused_complete_fields = ^{bm_complete_rb0.entry, bm_complete_rb0.generation,
-                                    bm_complete_rb0.source, bm_complete_rb0.rob_slot,
-                                    bm_complete_rb0.chain, bm_complete_rb0.result.pad,
-                                    bm_complete_rb0.result.source, bm_complete_rb0.result.tenant,
+  assign unused_complete_fields = ^{bm_complete_rb0.entry, bm_complete_rb0.tenant,
+                                    bm_complete_rb0.generation, bm_complete_rb0.source,
+                                    bm_complete_rb0.rob_slot, bm_complete_rb0.chain,
+                                    bm_complete_rb0.result.pad, bm_complete_rb0.result.source,
+                                    bm_complete_rb0.result.tenant,
                                     bm_complete_rb0.result.rule_priority,
                                     bm_complete_rb0.result.rule_index,
                                     bm_complete_rb0.result.action, bm_complete_rb0.result.tag};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pass_event_q <= 1'b0;
-      pass_tenant_q <= '0;
-      hit_event_q <= 1'b0;
-      miss_event_q <= 1'b0;
       lookup_error_event_q <= 1'b0;
-      result_tenant_q <= '0;
-      stall_event_q <= '0;
-      slot_event_q <= 1'b0;
-      slot_tenant_q <= '0;
       update_error_event_q <= '0;
     end else begin
-      pass_event_q <= sched_grant_kind_sc0 inside {PassFirst, PassNext};
-      pass_tenant_q <= sched_grant_tenant_sc0;
-      hit_event_q <= result_done && bm_complete_rb0.result.status == StatusHit;
-      miss_event_q <= result_done && bm_complete_rb0.result.status == StatusMiss;
-      lookup_error_event_q <= result_done && bm_complete_rb0.result.status == StatusError;
-      result_tenant_q <= bm_complete_rb0.tenant;
-      stall_event_q <= ig_regs_stall;
-      slot_event_q <= sched_upd_slot_grant_sc0;
-      slot_tenant_q <= upd_sched_slot_tenant;
+      lookup_error_event_q <= bm_complete_rb0.valid && !bm_complete_rb0.recirculate
+          && bm_complete_rb0.result.status == StatusError;
       update_error_event_q <= upd_regs_error;
     end
   end
@@ -574,58 +543,12 @@ module pac_regs
     end
   end
 
-  // PER-TENANT COUNTERS
-  for (genvar tenant = 0; tenant < Tenants; tenant++) begin : g_count
-    logic [CountKinds-1:0] increment;
-
-    always_comb begin
-      increment = '0;
-      increment[CountPass] = pass_event_q && int'(pass_tenant_q) == tenant;
-      increment[CountHit] = hit_event_q && int'(result_tenant_q) == tenant;
-      increment[CountMiss] = miss_event_q && int'(result_tenant_q) == tenant;
-      increment[CountBackpressure] = stall_event_q[tenant];
-      increment[CountUpdateSlot] = slot_event_q && int'(slot_tenant_q) == tenant;
-    end
-
-    // The high word steps one cycle after the low word wraps. Until then the true high
-    // word is the register plus count_carry_q, which the read side adds back.
-    for (genvar kind = 0; kind < CountKinds; kind++) begin : g_kind
-      logic [ CountLowWidth-1:0] count_low;
-      logic [CountHighWidth-1:0] count_high;
-
-      assign count_low  = count_q[tenant][kind][CountLowWidth-1:0];
-      assign count_high = count_q[tenant][kind][CounterWidth-1:CountLowWidth];
-
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          count_q[tenant][kind][CountLowWidth-1:0] <= '0;
-          count_carry_q[tenant][kind] <= 1'b0;
-        end else begin
-          if (increment[kind]) begin
-            count_q[tenant][kind][CountLowWidth-1:0] <= count_low + 1'b1;
-          end
-          count_carry_q[tenant][kind] <= increment[kind] && count_low == '1;
-        end
-      end
-
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          count_q[tenant][kind][CounterWidth-1:CountLowWidth] <= '0;
-        end else if (count_carry_q[tenant][kind]) begin
-          count_q[tenant][kind][CounterWidth-1:CountLowWidth] <= count_high + 1'b1;
-        end
-      end
-    end
-  end
-
   // READ CHANNEL
   logic                                read_busy_q;
   logic                                read_pending_q;
   address_t                            read_address_q;
   logic            [AxilDataWidth-1:0] read_data_rd1;
   logic                                read_error_rd1;
-  logic            [ CounterWidth-1:0] read_count_rd1;
-  logic                                read_carry_rd1;
   pac_tenant_cfg_t                     read_tenant_cfg_rd1;
   pac_epoch_cfg_t                      read_epoch_cfg_rd1;
   logic            [  TenantWidth-1:0] read_tenant_rd1;
@@ -658,16 +581,13 @@ module pac_regs
   assign read_tenant_cfg_rd1 = regs_tenant_cfg[read_tenant_rd1];
   assign read_epoch_cfg_rd1 = regs_epoch_cfg[read_tenant_rd1][read_address_q.epoch];
 
-  always_comb begin
-    read_count_rd1 = '0;
-    read_carry_rd1 = 1'b0;
-    for (int kind = 0; kind < CountKinds; kind++) begin
-      if (int'(read_address_q.counter) == kind) begin
-        read_count_rd1 = count_q[read_tenant_rd1][kind];
-        read_carry_rd1 = count_carry_q[read_tenant_rd1][kind];
-      end
-    end
-  end
+  // COUNTER READS
+  // A LO read takes HI into the shadow of the counter unit in the cycle its response is
+  // registered.
+  assign regs_counters_tenant_rd1 = read_tenant_rd1;
+  assign regs_counters_kind_rd1 = read_address_q.counter;
+  assign regs_counters_high_rd1 = read_address_q.name == RegCountHigh;
+  assign regs_counters_capture_rd1 = read_pending_q && read_address_q.name == RegCountLow;
 
   always_comb begin
     read_data_rd1  = '0;
@@ -719,32 +639,21 @@ module pac_regs
               int'(read_address_q.select_word)*4+position];
         end
       end
-      RegCountLow: read_data_rd1 = read_count_rd1[CountLowWidth-1:0];
-      RegCountHigh: begin
-        read_data_rd1 = AxilDataWidth'(count_shadow_q + CountHighWidth'(count_shadow_carry_q));
-      end
+      RegCountLow, RegCountHigh: read_data_rd1 = counters_regs_data_rd1;
       default: read_error_rd1 = 1'b1;
     endcase
   end
 
   // READ RESPONSE
-  // A LO read takes HI into the shadow in the same cycle, so LO then HI never tears. The
-  // pending carry is kept beside it and added when HI is read.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s_axil_rvalid        <= 1'b0;
-      s_axil_rdata         <= '0;
-      s_axil_rresp         <= RespOkay;
-      count_shadow_q       <= '0;
-      count_shadow_carry_q <= 1'b0;
+      s_axil_rvalid <= 1'b0;
+      s_axil_rdata  <= '0;
+      s_axil_rresp  <= RespOkay;
     end else if (read_pending_q) begin
       s_axil_rvalid <= 1'b1;
       s_axil_rdata  <= read_data_rd1;
       s_axil_rresp  <= read_error_rd1 ? RespSlverr : RespOkay;
-      if (read_address_q.name == RegCountLow) begin
-        count_shadow_q       <= read_count_rd1[CounterWidth-1:CountLowWidth];
-        count_shadow_carry_q <= read_carry_rd1;
-      end
     end else if (s_axil_rready) begin
       s_axil_rvalid <= 1'b0;
     end

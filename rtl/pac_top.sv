@@ -3,7 +3,8 @@ module pac_top
   import pac_pkg::*;
 #(
   parameter int BUCKET_ROWS = 4096,
-  parameter int INDEX_DEPTH = 65536
+  parameter int INDEX_DEPTH = 65536,
+  parameter int ROB_SLOTS = RobSlots
 ) (
   input  logic                                 clk,
   input  logic                                 rst_n,
@@ -63,10 +64,20 @@ module pac_top
   logic            [Tenants-1:0]         regs_active_epoch;
   logic            [GapWidth-1:0]        regs_update_gap;
 
+  // COUNTER READS
+  logic            [TenantWidth-1:0]     regs_counters_tenant_rd1;
+  logic            [$clog2(CountKinds)-1:0] regs_counters_kind_rd1;
+  logic                                  regs_counters_high_rd1;
+  logic                                  regs_counters_capture_rd1;
+  logic            [AxilDataWidth-1:0]   counters_regs_data_rd1;
+
   // INGRESS TO KEY BUFFER AND REORDER
   logic                                  ig_kb_push_ig1;
   pac_stored_key_t                       ig_kb_key_ig1;
-  logic            [Tenants-1:0]         kb_ig_budget_ok;
+  logic            [Tenants-1:0]         ig_kb_tenant_push_ig1;
+  logic                                  ig_kb_headroom_ig1;
+  logic            [Tenants-1:0]         kb_ig_ordinary_ok;
+  logic            [Sources-1:0]         kb_ig_headroom_free;
   logic                                  ig_rob_alloc_ig1;
   logic            [SourceWidth-1:0]     ig_rob_source_ig1;
   logic            [Sources-1:0]         rob_ig_full;
@@ -110,19 +121,22 @@ module pac_top
 
   // INGRESS
   pac_ingress u_ingress (
-    .clk              (clk),
-    .rst_n            (rst_n_sync),
-    .key_tvalid       (key_tvalid),
-    .key_tready       (key_tready),
-    .key_tdata        (key_tdata),
-    .kb_ig_budget_ok  (kb_ig_budget_ok),
-    .rob_ig_full      (rob_ig_full),
-    .rob_ig_tail      (rob_ig_tail),
-    .ig_kb_push_ig1   (ig_kb_push_ig1),
-    .ig_kb_key_ig1    (ig_kb_key_ig1),
-    .ig_rob_alloc_ig1 (ig_rob_alloc_ig1),
-    .ig_rob_source_ig1(ig_rob_source_ig1),
-    .ig_regs_stall    (ig_regs_stall)
+    .clk                  (clk),
+    .rst_n                (rst_n_sync),
+    .key_tvalid           (key_tvalid),
+    .key_tready           (key_tready),
+    .key_tdata            (key_tdata),
+    .kb_ig_ordinary_ok    (kb_ig_ordinary_ok),
+    .kb_ig_headroom_free  (kb_ig_headroom_free),
+    .rob_ig_full          (rob_ig_full),
+    .rob_ig_tail          (rob_ig_tail),
+    .ig_kb_push_ig1       (ig_kb_push_ig1),
+    .ig_kb_key_ig1        (ig_kb_key_ig1),
+    .ig_kb_tenant_push_ig1(ig_kb_tenant_push_ig1),
+    .ig_kb_headroom_ig1   (ig_kb_headroom_ig1),
+    .ig_rob_alloc_ig1     (ig_rob_alloc_ig1),
+    .ig_rob_source_ig1    (ig_rob_source_ig1),
+    .ig_regs_stall        (ig_regs_stall)
   );
 
   // KEY BUFFER
@@ -132,7 +146,10 @@ module pac_top
     .regs_tenant_cfg           (regs_tenant_cfg),
     .ig_kb_push_ig1            (ig_kb_push_ig1),
     .ig_kb_key_ig1             (ig_kb_key_ig1),
-    .kb_ig_budget_ok           (kb_ig_budget_ok),
+    .ig_kb_tenant_push_ig1     (ig_kb_tenant_push_ig1),
+    .ig_kb_headroom_ig1        (ig_kb_headroom_ig1),
+    .kb_ig_ordinary_ok         (kb_ig_ordinary_ok),
+    .kb_ig_headroom_free       (kb_ig_headroom_free),
     .key_xoff                  (key_xoff),
     .kb_sched_ready_nonempty   (kb_sched_ready_nonempty),
     .kb_sched_wait_nonempty    (kb_sched_wait_nonempty),
@@ -221,7 +238,9 @@ module pac_top
   );
 
   // RESULT REORDER
-  pac_result_rob u_result_rob (
+  pac_result_rob #(
+    .ROB_SLOTS(ROB_SLOTS)
+  ) u_result_rob (
     .clk              (clk),
     .rst_n            (rst_n_sync),
     .ig_rob_alloc_ig1 (ig_rob_alloc_ig1),
@@ -296,13 +315,30 @@ module pac_top
     .kb_regs_empty             (kb_regs_empty),
     .kb_regs_shared_free       (kb_regs_shared_free),
     .key_xoff                  (key_xoff),
-    .sched_grant_kind_sc0      (sched_grant_kind_sc0),
-    .sched_grant_tenant_sc0    (sched_grant_tenant_sc0),
-    .sched_upd_slot_grant_sc0  (sched_upd_slot_grant_sc0),
-    .upd_sched_slot_tenant     (upd_sched_slot_tenant),
-    .ig_regs_stall             (ig_regs_stall),
     .bm_complete_rb0           (bm_complete_rb0),
-    .upd_regs_error            (upd_regs_error)
+    .upd_regs_error            (upd_regs_error),
+    .regs_counters_tenant_rd1  (regs_counters_tenant_rd1),
+    .regs_counters_kind_rd1    (regs_counters_kind_rd1),
+    .regs_counters_high_rd1    (regs_counters_high_rd1),
+    .regs_counters_capture_rd1 (regs_counters_capture_rd1),
+    .counters_regs_data_rd1    (counters_regs_data_rd1)
+  );
+
+  // COUNTERS
+  pac_counters u_counters (
+    .clk                      (clk),
+    .rst_n                    (rst_n_sync),
+    .sched_grant_kind_sc0     (sched_grant_kind_sc0),
+    .sched_grant_tenant_sc0   (sched_grant_tenant_sc0),
+    .sched_upd_slot_grant_sc0 (sched_upd_slot_grant_sc0),
+    .upd_sched_slot_tenant    (upd_sched_slot_tenant),
+    .ig_regs_stall            (ig_regs_stall),
+    .bm_complete_rb0          (bm_complete_rb0),
+    .regs_counters_tenant_rd1 (regs_counters_tenant_rd1),
+    .regs_counters_kind_rd1   (regs_counters_kind_rd1),
+    .regs_counters_high_rd1   (regs_counters_high_rd1),
+    .regs_counters_capture_rd1(regs_counters_capture_rd1),
+    .counters_regs_data_rd1   (counters_regs_data_rd1)
   );
 
 endmodule

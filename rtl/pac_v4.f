@@ -15,4 +15,5 @@ rtl/pac_spill_table.sv
 rtl/pac_result_rob.sv
 rtl/pac_update_engine.sv
 rtl/pac_regs.sv
+rtl/pac_counters.sv
 rtl/pac_top.sv

@@ -105,19 +105,21 @@
 #define PAC_BUFFER_OFFSET            0x04u
 #define PAC_BUFFER(t)                PAC_TENANT_REG(t, PAC_BUFFER_OFFSET)
 #define PAC_BUFFER_ACCESS            PAC_ACCESS_RW
-#define PAC_BUFFER_RESET             0x00010418u
+#define PAC_BUFFER_RESET             0x00030418u
 #define PAC_BUFFER_LIMIT_SHIFT       0u
 #define PAC_BUFFER_LIMIT_MASK        0x000000FFu
 #define PAC_BUFFER_RESERVE_SHIFT     8u
 #define PAC_BUFFER_RESERVE_MASK      0x0000FF00u
 #define PAC_BUFFER_XOFF_LEVEL_SHIFT  16u
 #define PAC_BUFFER_XOFF_LEVEL_MASK   0x00FF0000u
+/* RESERVE is at most LIMIT, and XOFF_LEVEL is below both. The reserves share the 116
+   entries that the 12 headroom entries leave of the key buffer. */
 #define PAC_BUFFER_LIMIT_MIN         4u
-#define PAC_BUFFER_LIMIT_MAX         68u
+#define PAC_BUFFER_LIMIT_MAX         28u
 #define PAC_BUFFER_RESERVE_MIN       4u
-#define PAC_BUFFER_RESERVE_TOTAL_MAX 128u
+#define PAC_BUFFER_RESERVE_TOTAL_MAX 116u
 #define PAC_BUFFER_RESERVE_RAISE_MARGIN 4u
-#define PAC_BUFFER_XOFF_LEVEL_MAX    68u
+#define PAC_BUFFER_XOFF_LEVEL_MAX    27u
 
 #define PAC_STATUS_OFFSET            0x08u
 #define PAC_STATUS(t)                PAC_TENANT_REG(t, PAC_STATUS_OFFSET)

@@ -1,4 +1,5 @@
 rtl/checkers/pac_bucket_match_checker.sv
+rtl/checkers/pac_counters_checker.sv
 rtl/checkers/pac_index_stage_checker.sv
 rtl/checkers/pac_ingress_checker.sv
 rtl/checkers/pac_key_buffer_checker.sv

@@ -31,6 +31,8 @@ module pac_regs_checker
     input logic            [        ErrBits-1:0]      irq_enable_q,
     input logic            [        ErrBits-1:0]      err_set,
     input logic            [               10:0]      reserve_sum_q,
+    input logic            [        Tenants-1:0]      kb_regs_empty,
+    input logic            [    BudgetWidth-1:0]      kb_regs_shared_free,
     input logic                                       aw_held_q,
     input logic                                       w_held_q,
     input logic                                       commit_wr1
@@ -67,7 +69,8 @@ module pac_regs_checker
           && int'(regs_tenant_cfg[tenant].limit) <= LimitMax
           && int'(regs_tenant_cfg[tenant].reserve) >= ReserveMin
           && regs_tenant_cfg[tenant].reserve <= regs_tenant_cfg[tenant].limit
-          && int'(regs_tenant_cfg[tenant].xoff_level) <= LimitMax;
+          && regs_tenant_cfg[tenant].xoff_level < regs_tenant_cfg[tenant].limit
+          && regs_tenant_cfg[tenant].xoff_level < regs_tenant_cfg[tenant].reserve;
       weights_ok = weights_ok && regs_tenant_cfg[tenant].weight != '0;
     end
   end
@@ -114,7 +117,7 @@ module pac_regs_checker
   else $error("tenant LIMIT, RESERVE or XOFF_LEVEL out of range");
 
   a_reserve_sum :
-  assert property (reserve_sum_q == reserve_total && int'(reserve_total) <= Entries)
+  assert property (reserve_sum_q == reserve_total && int'(reserve_total) <= ReserveSumMax)
   else $error("reserve sum %0d, tracked %0d", reserve_total, reserve_sum_q);
 
   a_weights :
@@ -129,8 +132,38 @@ module pac_regs_checker
   assert property (sets_disjoint)
   else $error("two valid epoch sets overlap");
 
-  // The free shared count seen by a RESERVE check must include the pool of the
-  // write before, which reaches the count three cycles after its commit.
+  // RESERVE CHANGES
+  // A reserve changes only while its tenant holds no entries, and a raise leaves the
+  // margin of free shared entries seen in the commit cycle.
+  pac_tenant_cfg_t [    Tenants-1:0] tenant_cfg_before;
+  logic            [    Tenants-1:0] empty_before;
+  logic            [BudgetWidth-1:0] shared_free_before;
+
+  always_ff @(posedge clk) begin
+    tenant_cfg_before  <= regs_tenant_cfg;
+    empty_before       <= kb_regs_empty;
+    shared_free_before <= kb_regs_shared_free;
+  end
+
+  for (genvar tenant = 0; tenant < Tenants; tenant++) begin : g_reserve
+    logic [BudgetWidth-1:0] reserve_now;
+    logic [BudgetWidth-1:0] reserve_before;
+
+    assign reserve_now = regs_tenant_cfg[tenant].reserve;
+    assign reserve_before = tenant_cfg_before[tenant].reserve;
+
+    a_reserve_change_empty :
+    assert property (reserve_now != reserve_before |-> empty_before[tenant])
+    else $error("RESERVE of tenant %0d changed while it holds entries", tenant);
+
+    a_reserve_raise_backed :
+    assert property (reserve_now > reserve_before |-> int'(reserve_now) - int'(reserve_before)
+                     + ReserveRaiseMargin <= int'(shared_free_before))
+    else $error("RESERVE of tenant %0d raised past the free shared entries", tenant);
+  end
+
+  // The free shared count seen by a RESERVE check must already include the pool of
+  // the write before.
   a_commits_apart :
   assert property (commit_wr1 |=> !commit_wr1 ##1 !commit_wr1)
   else $error("two writes committed within three cycles");

@@ -15,7 +15,17 @@ module tb_regs;
   localparam int CounterBase = 'h800;
   localparam int Stride = 'h40;
   localparam logic [63:0] CountWrap = 64'h0000_FFFF_FFFF_FFFF;
-  localparam int ReserveRaiseMargin = 4;
+
+  // Buffer rules of the specification
+  localparam int BufferLimitMin = 4;
+  localparam int BufferLimitMax = 28;
+  localparam int BufferReserveMin = 4;
+  localparam int BufferReserveTotal = 128 - 12;  // key buffer entries less the headroom
+  localparam int BufferRaiseMargin = 4;
+  localparam int ResetLimit = 24;
+  localparam int ResetReserve = 4;
+  localparam int ResetXoffLevel = 3;
+  localparam int IdleSharedFree = BufferReserveTotal - Tenants * ResetReserve;
 
   // CLOCK
   logic clk;
@@ -27,85 +37,106 @@ module tb_regs;
   end
 
   // DEVICE UNDER TEST
-  logic            [  AxilAddrWidth-1:0]      s_axil_awaddr;
-  logic                                       s_axil_awvalid;
-  logic                                       s_axil_awready;
-  logic            [  AxilDataWidth-1:0]      s_axil_wdata;
-  logic            [AxilDataWidth/8-1:0]      s_axil_wstrb;
-  logic                                       s_axil_wvalid;
-  logic                                       s_axil_wready;
-  logic            [                1:0]      s_axil_bresp;
-  logic                                       s_axil_bvalid;
-  logic                                       s_axil_bready;
-  logic            [  AxilAddrWidth-1:0]      s_axil_araddr;
-  logic                                       s_axil_arvalid;
-  logic                                       s_axil_arready;
-  logic            [  AxilDataWidth-1:0]      s_axil_rdata;
-  logic            [                1:0]      s_axil_rresp;
-  logic                                       s_axil_rvalid;
-  logic                                       s_axil_rready;
-  logic                                       irq;
-  pac_tenant_cfg_t [        Tenants-1:0]      regs_tenant_cfg;
-  pac_epoch_cfg_t  [        Tenants-1:0][1:0] regs_epoch_cfg;
-  logic            [        Tenants-1:0]      regs_active_epoch;
-  logic            [       GapWidth-1:0]      regs_update_gap;
-  logic            [        Tenants-1:0]      sched_regs_fence_pending;
-  logic            [        Tenants-1:0]      sched_regs_flip_pending;
-  logic            [        Tenants-1:0]      sched_regs_fence_done;
-  logic            [        Tenants-1:0]      sched_regs_flip_done;
-  logic            [        Tenants-1:0]      kb_regs_empty;
-  logic            [    BudgetWidth-1:0]      kb_regs_shared_free;
-  logic            [        Tenants-1:0]      key_xoff;
-  pac_pass_kind_e                             sched_grant_kind_sc0;
-  logic            [    TenantWidth-1:0]      sched_grant_tenant_sc0;
-  logic                                       sched_upd_slot_grant_sc0;
-  logic            [    TenantWidth-1:0]      upd_sched_slot_tenant;
-  logic            [        Tenants-1:0]      ig_regs_stall;
-  pac_complete_t                              bm_complete_rb0;
-  logic            [        ErrBits-1:0]      upd_regs_error;
+  logic            [     AxilAddrWidth-1:0]      s_axil_awaddr;
+  logic                                          s_axil_awvalid;
+  logic                                          s_axil_awready;
+  logic            [     AxilDataWidth-1:0]      s_axil_wdata;
+  logic            [   AxilDataWidth/8-1:0]      s_axil_wstrb;
+  logic                                          s_axil_wvalid;
+  logic                                          s_axil_wready;
+  logic            [                   1:0]      s_axil_bresp;
+  logic                                          s_axil_bvalid;
+  logic                                          s_axil_bready;
+  logic            [     AxilAddrWidth-1:0]      s_axil_araddr;
+  logic                                          s_axil_arvalid;
+  logic                                          s_axil_arready;
+  logic            [     AxilDataWidth-1:0]      s_axil_rdata;
+  logic            [                   1:0]      s_axil_rresp;
+  logic                                          s_axil_rvalid;
+  logic                                          s_axil_rready;
+  logic                                          irq;
+  pac_tenant_cfg_t [           Tenants-1:0]      regs_tenant_cfg;
+  pac_epoch_cfg_t  [           Tenants-1:0][1:0] regs_epoch_cfg;
+  logic            [           Tenants-1:0]      regs_active_epoch;
+  logic            [          GapWidth-1:0]      regs_update_gap;
+  logic            [           Tenants-1:0]      sched_regs_fence_pending;
+  logic            [           Tenants-1:0]      sched_regs_flip_pending;
+  logic            [           Tenants-1:0]      sched_regs_fence_done;
+  logic            [           Tenants-1:0]      sched_regs_flip_done;
+  logic            [           Tenants-1:0]      kb_regs_empty;
+  logic            [       BudgetWidth-1:0]      kb_regs_shared_free;
+  logic            [           Tenants-1:0]      key_xoff;
+  pac_pass_kind_e                                sched_grant_kind_sc0;
+  logic            [       TenantWidth-1:0]      sched_grant_tenant_sc0;
+  logic                                          sched_upd_slot_grant_sc0;
+  logic            [       TenantWidth-1:0]      upd_sched_slot_tenant;
+  logic            [           Tenants-1:0]      ig_regs_stall;
+  pac_complete_t                                 bm_complete_rb0;
+  logic            [           ErrBits-1:0]      upd_regs_error;
+  logic            [       TenantWidth-1:0]      regs_counters_tenant_rd1;
+  logic            [$clog2(CountKinds)-1:0]      regs_counters_kind_rd1;
+  logic                                          regs_counters_high_rd1;
+  logic                                          regs_counters_capture_rd1;
+  logic            [     AxilDataWidth-1:0]      counters_regs_data_rd1;
 
   pac_regs #(
       .BUCKET_ROWS(BUCKET_ROWS),
       .INDEX_DEPTH(INDEX_DEPTH)
   ) u_dut (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .s_axil_awaddr           (s_axil_awaddr),
-      .s_axil_awvalid          (s_axil_awvalid),
-      .s_axil_awready          (s_axil_awready),
-      .s_axil_wdata            (s_axil_wdata),
-      .s_axil_wstrb            (s_axil_wstrb),
-      .s_axil_wvalid           (s_axil_wvalid),
-      .s_axil_wready           (s_axil_wready),
-      .s_axil_bresp            (s_axil_bresp),
-      .s_axil_bvalid           (s_axil_bvalid),
-      .s_axil_bready           (s_axil_bready),
-      .s_axil_araddr           (s_axil_araddr),
-      .s_axil_arvalid          (s_axil_arvalid),
-      .s_axil_arready          (s_axil_arready),
-      .s_axil_rdata            (s_axil_rdata),
-      .s_axil_rresp            (s_axil_rresp),
-      .s_axil_rvalid           (s_axil_rvalid),
-      .s_axil_rready           (s_axil_rready),
-      .irq                     (irq),
-      .regs_tenant_cfg         (regs_tenant_cfg),
-      .regs_epoch_cfg          (regs_epoch_cfg),
-      .regs_active_epoch       (regs_active_epoch),
-      .regs_update_gap         (regs_update_gap),
-      .sched_regs_fence_pending(sched_regs_fence_pending),
-      .sched_regs_flip_pending (sched_regs_flip_pending),
-      .sched_regs_fence_done   (sched_regs_fence_done),
-      .sched_regs_flip_done    (sched_regs_flip_done),
-      .kb_regs_empty           (kb_regs_empty),
-      .kb_regs_shared_free     (kb_regs_shared_free),
-      .key_xoff                (key_xoff),
-      .sched_grant_kind_sc0    (sched_grant_kind_sc0),
-      .sched_grant_tenant_sc0  (sched_grant_tenant_sc0),
-      .sched_upd_slot_grant_sc0(sched_upd_slot_grant_sc0),
-      .upd_sched_slot_tenant   (upd_sched_slot_tenant),
-      .ig_regs_stall           (ig_regs_stall),
-      .bm_complete_rb0         (bm_complete_rb0),
-      .upd_regs_error          (upd_regs_error)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .s_axil_awaddr            (s_axil_awaddr),
+      .s_axil_awvalid           (s_axil_awvalid),
+      .s_axil_awready           (s_axil_awready),
+      .s_axil_wdata             (s_axil_wdata),
+      .s_axil_wstrb             (s_axil_wstrb),
+      .s_axil_wvalid            (s_axil_wvalid),
+      .s_axil_wready            (s_axil_wready),
+      .s_axil_bresp             (s_axil_bresp),
+      .s_axil_bvalid            (s_axil_bvalid),
+      .s_axil_bready            (s_axil_bready),
+      .s_axil_araddr            (s_axil_araddr),
+      .s_axil_arvalid           (s_axil_arvalid),
+      .s_axil_arready           (s_axil_arready),
+      .s_axil_rdata             (s_axil_rdata),
+      .s_axil_rresp             (s_axil_rresp),
+      .s_axil_rvalid            (s_axil_rvalid),
+      .s_axil_rready            (s_axil_rready),
+      .irq                      (irq),
+      .regs_tenant_cfg          (regs_tenant_cfg),
+      .regs_epoch_cfg           (regs_epoch_cfg),
+      .regs_active_epoch        (regs_active_epoch),
+      .regs_update_gap          (regs_update_gap),
+      .sched_regs_fence_pending (sched_regs_fence_pending),
+      .sched_regs_flip_pending  (sched_regs_flip_pending),
+      .sched_regs_fence_done    (sched_regs_fence_done),
+      .sched_regs_flip_done     (sched_regs_flip_done),
+      .kb_regs_empty            (kb_regs_empty),
+      .kb_regs_shared_free      (kb_regs_shared_free),
+      .key_xoff                 (key_xoff),
+      .bm_complete_rb0          (bm_complete_rb0),
+      .upd_regs_error           (upd_regs_error),
+      .regs_counters_tenant_rd1 (regs_counters_tenant_rd1),
+      .regs_counters_kind_rd1   (regs_counters_kind_rd1),
+      .regs_counters_high_rd1   (regs_counters_high_rd1),
+      .regs_counters_capture_rd1(regs_counters_capture_rd1),
+      .counters_regs_data_rd1   (counters_regs_data_rd1)
+  );
+
+  pac_counters u_counters (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .sched_grant_kind_sc0     (sched_grant_kind_sc0),
+      .sched_grant_tenant_sc0   (sched_grant_tenant_sc0),
+      .sched_upd_slot_grant_sc0 (sched_upd_slot_grant_sc0),
+      .upd_sched_slot_tenant    (upd_sched_slot_tenant),
+      .ig_regs_stall            (ig_regs_stall),
+      .bm_complete_rb0          (bm_complete_rb0),
+      .regs_counters_tenant_rd1 (regs_counters_tenant_rd1),
+      .regs_counters_kind_rd1   (regs_counters_kind_rd1),
+      .regs_counters_high_rd1   (regs_counters_high_rd1),
+      .regs_counters_capture_rd1(regs_counters_capture_rd1),
+      .counters_regs_data_rd1   (counters_regs_data_rd1)
   );
 
   // MODEL OF THE REGISTER MAP
@@ -159,8 +190,23 @@ module tb_regs;
   } kind_e;
 
   int unsigned writes_taken[Kinds];
-  int unsigned raises_short;  // refused for want of free shared entries only
   int unsigned raises_at_margin;  // taken with exactly the margin left
+
+  // BUFFER write rules, each refusal counted when the rule fails and when it fails alone
+  typedef enum int {
+    RuleLimitLow,
+    RuleLimitHigh,
+    RuleReserveLow,
+    RuleReserveAboveLimit,
+    RuleXoffNotBelow,
+    RuleReserveSum,
+    RuleReserveBusy,
+    RuleRaiseShort,
+    BufferRules
+  } buffer_rule_e;
+
+  int unsigned rule_hits[BufferRules];
+  int unsigned rule_sole[BufferRules];
 
   function automatic kind_e register_kind(int address);
     int offset;
@@ -196,9 +242,9 @@ module tb_regs;
     for (int tenant = 0; tenant < Tenants; tenant++) begin
       m_enable[tenant] = 1'b0;
       m_weight[tenant] = 1;
-      m_limit[tenant] = 24;
-      m_reserve[tenant] = 4;
-      m_xoff_level[tenant] = 1;
+      m_limit[tenant] = ResetLimit;
+      m_reserve[tenant] = ResetReserve;
+      m_xoff_level[tenant] = ResetXoffLevel;
       m_active[tenant] = 1'b0;
       m_fence_done[tenant] = 0;
       m_flip_done[tenant] = 0;
@@ -233,6 +279,8 @@ module tb_regs;
     int unsigned reserve;
     int unsigned level;
     int unsigned total;
+    bit          broken       [BufferRules];
+    int          broken_count;
     int unsigned base;
     int unsigned width;
 
@@ -269,17 +317,30 @@ module tb_regs;
         for (int other = 0; other < Tenants; other++) begin
           if (other != tenant) total += m_reserve[other];
         end
-        if (limit < 4 || limit > 68 || reserve < 4 || reserve > limit || level > 68) return Slverr;
-        if (total > 128) return Slverr;
-        if (reserve != m_reserve[tenant] && !kb_regs_empty[tenant]) return Slverr;
-        if (reserve > m_reserve[tenant]) begin
-          if (reserve - m_reserve[tenant] + ReserveRaiseMargin > int'(kb_regs_shared_free)) begin
-            raises_short++;
-            return Slverr;
+        broken[RuleLimitLow] = limit < BufferLimitMin;
+        broken[RuleLimitHigh] = limit > BufferLimitMax;
+        broken[RuleReserveLow] = reserve < BufferReserveMin;
+        broken[RuleReserveAboveLimit] = reserve > limit;
+        broken[RuleXoffNotBelow] = !(level < limit && level < reserve);
+        broken[RuleReserveSum] = total > BufferReserveTotal;
+        broken[RuleReserveBusy] = reserve != m_reserve[tenant] && !kb_regs_empty[tenant];
+        broken[RuleRaiseShort] = reserve > m_reserve[tenant]
+            && int'(reserve) - int'(m_reserve[tenant]) > int'(kb_regs_shared_free) - BufferRaiseMargin;
+        broken_count = 0;
+        foreach (broken[rule]) broken_count += int'(broken[rule]);
+        if (broken_count != 0) begin
+          foreach (broken[rule]) begin
+            if (broken[rule]) begin
+              rule_hits[rule]++;
+              if (broken_count == 1) rule_sole[rule]++;
+            end
           end
-          if (reserve - m_reserve[tenant] + ReserveRaiseMargin == int'(kb_regs_shared_free)) begin
-            raises_at_margin++;
-          end
+          return Slverr;
+        end
+        if (reserve > m_reserve[tenant]
+            && int'(reserve) - int'(m_reserve[tenant]) == int'(kb_regs_shared_free) - BufferRaiseMargin)
+            begin
+          raises_at_margin++;
         end
         m_limit[tenant] = limit;
         m_reserve[tenant] = reserve;
@@ -755,13 +816,16 @@ module tb_regs;
       sched_regs_fence_pending[t] = chance(20);
     end
     key_xoff = Tenants'($urandom());
-    kb_regs_shared_free = BudgetWidth'($urandom_range(Entries - Tenants * ReserveMin, 0));
+    kb_regs_shared_free = BudgetWidth'($urandom_range(IdleSharedFree, 0));
   endtask
 
   // A value that passes the field rules more often than random data.
   function automatic logic [31:0] plausible_data(int address);
     int offset;
     int width;
+    int limit;
+    int reserve;
+    int level;
     logic [31:0] data;
     data = $urandom();
     if (address == 'h004) return $urandom_range(70, 0);
@@ -770,12 +834,10 @@ module tb_regs;
     if (offset == 'h00)
       return {16'($urandom()), 8'($urandom_range(255, chance(90))), 7'b0, 1'($urandom())};
     if (offset == 'h04) begin
-      return {
-        8'($urandom()),
-        8'($urandom_range(70, 0)),
-        8'($urandom_range(24, 3)),
-        8'($urandom_range(70, 3))
-      };
+      limit   = $urandom_range(BufferLimitMax + 2, BufferLimitMin - 1);
+      reserve = $urandom_range(chance(80) ? 8 : limit + 1, BufferReserveMin - 1);
+      level   = chance(90) ? $urandom_range(reserve, 0) : $urandom_range(255, 0);
+      return {8'($urandom()), 8'(level), 8'(reserve), 8'(limit)};
     end
     if (offset == 'h10 || offset == 'h24) begin
       width = $urandom_range(IndexWidthMax + 1, IndexWidthMin - 1);
@@ -924,36 +986,67 @@ module tb_regs;
     add_write(TenantBase + t * Stride, 32'h0000_0201);
     add_read(TenantBase + t * Stride);
 
-    // buffer rules
-    add_write(TenantBase + t * Stride + 4, 32'h0001_0403);
-    add_write(TenantBase + t * Stride + 4, 32'h0001_0445);
-    add_write(TenantBase + t * Stride + 4, 32'h0001_0810);
-    add_write(TenantBase + t * Stride + 4, 32'h0001_0310);
-    add_write(TenantBase + t * Stride + 4, 32'h0045_0410);
-    add_write(TenantBase + t * Stride + 4, 32'h0044_4444);
+    // buffer field rules, each alone where the others allow it
+    add_step(StepSharedFree, 0, IdleSharedFree);
+    add_write(TenantBase + t * Stride + 4, 32'h0002_0303);
+    add_write(TenantBase + t * Stride + 4, 32'h0003_041D);
+    add_write(TenantBase + t * Stride + 4, 32'h0003_041C);
+    add_write(TenantBase + t * Stride + 4, 32'h0003_0404);
+    add_write(TenantBase + t * Stride + 4, 32'h0002_0310);
+    add_write(TenantBase + t * Stride + 4, 32'h0003_1110);
+    add_write(TenantBase + t * Stride + 4, 32'h0003_1010);
+    add_write(TenantBase + t * Stride + 4, 32'h0004_0410);
+    add_write(TenantBase + t * Stride + 4, 32'h0010_0810);
+    add_write(TenantBase + t * Stride + 4, 32'h0008_0810);
+    add_write(TenantBase + t * Stride + 4, 32'h0007_0810);
+    add_write(TenantBase + t * Stride + 4, 32'h0050_1C1C);
+    add_write(TenantBase + t * Stride + 4, 32'h001C_1C1C);
+    add_write(TenantBase + t * Stride + 4, 32'h001B_1C1C);
+    add_read(TenantBase + t * Stride + 4);
+    add_write(TenantBase + t * Stride + 4, 32'h0000_0404);
+    add_read(TenantBase + t * Stride + 4);
+
+    // sum of the reserves, with a free count no key buffer reports, so that the raise
+    // rule stays out of the way
+    add_step(StepSharedFree, 0, 255);
     for (int tenant = 0; tenant < Tenants; tenant++) begin
-      add_write(TenantBase + tenant * Stride + 4, 32'h0001_0820);
+      add_write(TenantBase + tenant * Stride + 4, 32'h0003_0718);
     end
-    add_write(TenantBase + other * Stride + 4, 32'h0001_0920);
+    add_write(TenantBase + other * Stride + 4, 32'h0003_0B18);
+    add_write(TenantBase + t * Stride + 4, 32'h0003_0818);
+    add_write(TenantBase + other * Stride + 4, 32'h0003_0C18);
+    add_write(TenantBase + other * Stride + 4, 32'h0003_0718);
+    add_write(TenantBase + t * Stride + 4, 32'h0003_0818);
+    add_read(TenantBase + t * Stride + 4);
+
+    // reserve of a tenant that holds entries
     add_step(StepEmpty, t, 0);
-    add_write(TenantBase + t * Stride + 4, 32'h0001_0720);
-    add_write(TenantBase + t * Stride + 4, 32'h0002_0830);
+    add_write(TenantBase + t * Stride + 4, 32'h0003_0618);
+    add_write(TenantBase + t * Stride + 4, 32'h0003_0918);
+    add_write(TenantBase + t * Stride + 4, 32'h0005_081C);
+    add_write(TenantBase + t * Stride + 4, 32'h0002_0808);
     add_step(StepEmpty, t, 1);
-    add_write(TenantBase + t * Stride + 4, 32'h0001_0720);
+    add_write(TenantBase + t * Stride + 4, 32'h0003_0618);
     add_read(TenantBase + t * Stride + 4);
 
     // a raise must leave the margin of free shared entries, a cut never has to
-    add_write(TenantBase + other * Stride + 4, 32'h0001_0420);
-    add_write(TenantBase + t * Stride + 4, 32'h0001_0420);
+    for (int tenant = 0; tenant < Tenants; tenant++) begin
+      add_write(TenantBase + tenant * Stride + 4, 32'h0003_0418);
+    end
     add_step(StepSharedFree, 0, 10);
-    add_write(TenantBase + t * Stride + 4, 32'h0001_0B20);
-    add_write(TenantBase + t * Stride + 4, 32'h0001_0A20);
+    add_write(TenantBase + t * Stride + 4, 32'h0003_0B18);
+    add_write(TenantBase + t * Stride + 4, 32'h0003_0A18);
+    add_step(StepSharedFree, 0, 3);
+    add_write(TenantBase + t * Stride + 4, 32'h0003_0418);
+    add_write(TenantBase + t * Stride + 4, 32'h0003_0518);
     add_step(StepSharedFree, 0, 0);
-    add_write(TenantBase + t * Stride + 4, 32'h0001_0620);
-    add_write(TenantBase + t * Stride + 4, 32'h0001_0720);
-    add_write(TenantBase + t * Stride + 4, 32'h0002_0630);
+    add_write(TenantBase + t * Stride + 4, 32'h0003_0418);
+    add_write(TenantBase + t * Stride + 4, 32'h0003_0518);
+    add_write(TenantBase + t * Stride + 4, 32'h0002_041C);
     add_read(TenantBase + t * Stride + 4);
-    add_step(StepSharedFree, 0, Entries - Tenants * ReserveMin);
+    add_step(StepSharedFree, 0, 5);
+    add_write(TenantBase + t * Stride + 4, 32'h0003_0518);
+    add_step(StepSharedFree, 0, IdleSharedFree);
 
     // epoch sets: active while enabled, inactive while flipping
     add_write(TenantBase + t * Stride + 'h14, 32'h0102_0304);
@@ -1106,9 +1199,13 @@ module tb_regs;
       for (int t = 0; t < Tenants; t++) begin
         for (int k = 0; k < CountKinds; k++) count_preset[t][k] = m_count[t][k][CounterWidth-1:0];
       end
-      force u_dut.count_q = count_preset;
+      // The preset is a jump that the step assertion of the counter checker would report.
+      $assertoff(0, tb_regs.u_counters.u_checker);
+      force u_counters.count_q = count_preset;
       @(negedge clk);
-      release u_dut.count_q;
+      release u_counters.count_q;
+      @(negedge clk);
+      $asserton(0, tb_regs.u_counters.u_checker);
 
       // count this counter every cycle during the two reads
       fork
@@ -1290,7 +1387,7 @@ module tb_regs;
     s_axil_araddr = '0;
     s_axil_rready = 1'b0;
     kb_regs_empty = '1;
-    kb_regs_shared_free = BudgetWidth'(Entries - Tenants * ReserveMin);
+    kb_regs_shared_free = BudgetWidth'(IdleSharedFree);
     sched_regs_flip_pending = '0;
     sched_regs_fence_pending = '0;
     key_xoff = '0;
@@ -1336,11 +1433,18 @@ module tb_regs;
       end
     end
     if (writes_taken[KindOther] != 0) report_error("a write to a read-only register was taken");
-    $display("  reserve raises refused for shared room: %0d, taken at the margin: %0d",
-             raises_short, raises_at_margin);
-    if (raises_short == 0 || raises_at_margin == 0) begin
-      report_error("reserve raises against the shared room not covered");
+    for (
+        buffer_rule_e rule = RuleLimitLow; rule < BufferRules; rule = buffer_rule_e'(rule + 1)
+    ) begin
+      $display("  BUFFER %s: %0d refusals, %0d by this rule alone", rule.name(), rule_hits[rule],
+               rule_sole[rule]);
+      // a LIMIT below 4 always leaves RESERVE below 4 or above LIMIT too
+      if (rule_hits[rule] == 0 || (rule != RuleLimitLow && rule_sole[rule] == 0)) begin
+        report_error($sformatf("BUFFER rule %s not covered alone", rule.name()));
+      end
     end
+    $display("  reserve raises taken at the margin: %0d", raises_at_margin);
+    if (raises_at_margin == 0) report_error("reserve raise at the margin not covered");
     if (errors != 0) $fatal(1, "TEST FAILED tb_regs: %0d errors", errors);
     $display("TEST PASSED tb_regs");
     $finish;
