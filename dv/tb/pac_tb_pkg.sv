@@ -33,6 +33,18 @@ package pac_tb_pkg;
   localparam int BufferEntries = 128;
   localparam int ResetSyncEdges = 2;
 
+  // KEY BUFFER AND REORDER SLOTS
+  localparam int HeadroomPerSource = 3;
+  localparam int HeadroomEntries = SourceCount * HeadroomPerSource;
+  localparam int OrdinaryEntries = BufferEntries - HeadroomEntries;  // reserves and the shared pool
+  localparam int StopWindow = 1;
+  localparam int SliceDepth = 2;
+  localparam int TransitKeys = StopWindow + SliceDepth;  // keys of a tenant per source after its xoff rises
+  localparam int BudgetCutDelay = TransitKeys;
+  localparam int ReserveRaiseMargin = TransitKeys + 1;
+  localparam int OutputStageDepth = 2;
+  localparam int RobSlots = 2048;  // ROB_SLOTS default, which the testbench leaves in place
+
   typedef logic [BeatBits-1:0] tb_beat_t;
 
   typedef class tb_lib;
@@ -103,10 +115,14 @@ package pac_tb_pkg;
   localparam int CounterUpdateSlot = 4;
   localparam int CounterKinds = 5;
 
-  // BUFFER RESET VALUES
+  // BUFFER RESET VALUES AND RANGES
   localparam int DefaultLimit = 24;
   localparam int DefaultReserve = 4;
-  localparam int DefaultXoffLevel = 1;
+  localparam int DefaultXoffLevel = 3;
+  localparam logic [31:0] BufferResetValue = 32'h0003_0418;
+  localparam int LimitMin = 4;
+  localparam int LimitMax = 28;
+  localparam int ReserveMin = 4;
   localparam int DefaultWeight = 1;
   localparam int DefaultUpdateGap = 8;
 

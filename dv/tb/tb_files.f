@@ -11,4 +11,5 @@ dv/tb/tb_update_driver.sv
 dv/tb/tb_axil_master.sv
 dv/tb/tb_scoreboard.sv
 dv/tb/tb_top.sv
+dv/tb/tb_coverage.sv
 dv/tb/tb_regs_header.c

@@ -14,6 +14,7 @@ module tb_key_source
 
   // SETTINGS
   bit           honour_xoff = 1'b1;
+  int           stop_window = StopWindow;  // cycles from a high key_xoff bit to the first cycle without starts
   int           gap_percent = 0;
   bit           hold_all = 1'b0;  // present nothing while set
   int unsigned  random_state = 32'h1234_5678 + SOURCE;
@@ -26,6 +27,9 @@ module tb_key_source
   longint       accepted = 0;
   int           queued = 0;  // keys in the upstream queues plus the one shown
   tb_port_key_t current;
+
+  // key_xoff as the sender sees it, entry w-1 from cycle n-w when deciding the start of cycle n
+  logic [TenantCount-1:0] xoff_history[8];
 
   function automatic int unsigned next_random();
     random_state ^= random_state << 13;
@@ -55,12 +59,18 @@ module tb_key_source
     end
   endfunction
 
-  // Round robin over tenants with queued keys, skipping tenants in xoff unless told to ignore it.
+  // Round robin over tenants with queued keys. An honouring sender skips a tenant whose key_xoff bit
+  // was high stop_window cycles before the cycle being started, and no earlier, so a window of one
+  // cycle sends right up to the last cycle the rule allows.
   function automatic int pick_tenant();
+    logic [TenantCount-1:0] stopped;
+    int window;
+    window  = stop_window < 1 ? 1 : (stop_window > 8 ? 8 : stop_window);
+    stopped = xoff_history[window-1];
     for (int step = 1; step <= TenantCount; step++) begin
       int t;
       t = (last_tenant + step) % TenantCount;
-      if (upstream[t].size() != 0 && (!honour_xoff || !key_xoff[t])) return t;
+      if (upstream[t].size() != 0 && (!honour_xoff || !stopped[t])) return t;
     end
     return -1;
   endfunction
@@ -69,6 +79,7 @@ module tb_key_source
   initial begin
     key_tvalid = 1'b0;
     key_tdata  = '0;
+    foreach (xoff_history[w]) xoff_history[w] = '0;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -76,8 +87,11 @@ module tb_key_source
       // a key shown but not taken goes back to its queue
       if (key_tvalid) upstream[current.tenant].push_front(current);
       key_tvalid <= 1'b0;
+      foreach (xoff_history[w]) xoff_history[w] = '0;
     end else begin
       bit free;
+      for (int w = 7; w > 0; w--) xoff_history[w] = xoff_history[w-1];
+      xoff_history[0] = key_xoff;
       free = !key_tvalid || key_tready;
       if (key_tvalid && key_tready) begin
         accepted++;

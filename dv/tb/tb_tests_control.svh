@@ -344,7 +344,7 @@ task automatic test_register_errors();
   reg_write(tenant_register(9, TenantConfig), 32'hABCD_03FE);
   reg_expect(tenant_register(9, TenantConfig), config_value(1'b0, 3), '1, "CONFIG written with reserved bits set");
   reg_write(tenant_register(9, TenantConfig), config_value(1'b0, DefaultWeight));
-  reg_write(tenant_register(9, TenantBuffer), 32'hFF01_0418);
+  reg_write(tenant_register(9, TenantBuffer), 32'hFF03_0418);
   reg_expect(tenant_register(9, TenantBuffer), buffer_value(DefaultLimit, DefaultReserve, DefaultXoffLevel), '1,
              "BUFFER written with reserved bits set");
   reg_expect(RegUpdateGap, 2, '1, "UPDATE_GAP after unmapped writes");
@@ -354,7 +354,7 @@ task automatic test_register_errors();
     logic [3:0] strobe;
     strobe = strobes[i];
     reg_write_strobe(RegIrqEnable, 32'h7F, strobe, RespSlverr);
-    reg_write_strobe(tenant_register(2, TenantBuffer), buffer_value(30, 5, 2), strobe, RespSlverr);
+    reg_write_strobe(tenant_register(2, TenantBuffer), buffer_value(LimitMax, 5, 2), strobe, RespSlverr);
   end
   reg_expect(RegIrqEnable, 0, '1, "IRQ_ENABLE after partial-strobe writes");
   reg_expect(tenant_register(2, TenantBuffer), buffer_value(DefaultLimit, DefaultReserve, DefaultXoffLevel), '1,
@@ -383,32 +383,52 @@ task automatic test_register_errors();
   reg_expect(tenant_register(2, TenantConfig), config_value(1'b0, 255), 32'hFF01, "CONFIG weight 255");
   reg_write(tenant_register(2, TenantConfig), config_value(1'b0, DefaultWeight));
 
-  // buffer limits
+  // buffer limits, one broken rule per write
   expect_slverr_write(tenant_register(4, TenantBuffer), buffer_value(3, 3, 1), "LIMIT 3");
-  expect_slverr_write(tenant_register(4, TenantBuffer), buffer_value(69, 4, 1), "LIMIT 69");
+  expect_slverr_write(tenant_register(4, TenantBuffer), buffer_value(LimitMax + 1, 4, 3), "LIMIT 29");
+  expect_slverr_write(tenant_register(4, TenantBuffer), buffer_value(68, 4, 3), "LIMIT 68");
+  expect_slverr_write(tenant_register(4, TenantBuffer), buffer_value(255, 4, 3), "LIMIT 255");
   expect_slverr_write(tenant_register(4, TenantBuffer), buffer_value(10, 3, 1), "RESERVE 3");
   expect_slverr_write(tenant_register(4, TenantBuffer), buffer_value(10, 11, 1), "RESERVE above LIMIT");
   expect_slverr_write(tenant_register(4, TenantBuffer), buffer_value(4, 5, 1), "LIMIT below RESERVE");
+  expect_slverr_write(tenant_register(4, TenantBuffer), buffer_value(24, 4, 4), "XOFF_LEVEL at RESERVE");
+  expect_slverr_write(tenant_register(4, TenantBuffer), buffer_value(24, 4, 10), "XOFF_LEVEL between RESERVE and LIMIT");
+  expect_slverr_write(tenant_register(4, TenantBuffer), buffer_value(24, 4, 24), "XOFF_LEVEL at LIMIT");
+  expect_slverr_write(tenant_register(4, TenantBuffer), buffer_value(4, 4, 4), "XOFF_LEVEL at both");
   expect_slverr_write(tenant_register(4, TenantBuffer), buffer_value(24, 4, 69), "XOFF_LEVEL 69");
-  reg_expect(tenant_register(4, TenantBuffer), buffer_value(DefaultLimit, DefaultReserve, DefaultXoffLevel), 32'hFFFFFF,
-             "BUFFER after refused writes");
-  // a raise may use the free shared entries less four: 64 here, so 60
-  expect_slverr_write(tenant_register(4, TenantBuffer), buffer_value(68, 65, 0), "RESERVE raised by 61 of 64 free");
-  reg_write(tenant_register(4, TenantBuffer), buffer_value(68, 64, 0));
-  reg_expect(tenant_register(4, TenantBuffer), buffer_value(68, 64, 0), 32'hFFFFFF, "BUFFER with RESERVE 64");
-  reg_write(tenant_register(4, TenantBuffer), buffer_value(DefaultLimit, DefaultReserve, DefaultXoffLevel));
+  expect_slverr_write(tenant_register(4, TenantBuffer), buffer_value(24, 4, 255), "XOFF_LEVEL 255");
+  reg_expect(tenant_register(4, TenantBuffer), BufferResetValue, 32'hFFFFFF, "BUFFER after refused writes");
 
-  // reserves raised to a sum of 124, after which no raise is left
-  for (int t = 0; t < TenantCount - 1; t++) reg_write(tenant_register(t, TenantBuffer), buffer_value(24, 8, 1));
-  expect_slverr_write(tenant_register(15, TenantBuffer), buffer_value(24, 5, 1), "RESERVE sum 125");
-  expect_slverr_write(tenant_register(15, TenantBuffer), buffer_value(24, 9, 1), "RESERVE sum 129");
-  reg_expect(tenant_register(15, TenantBuffer), buffer_value(DefaultLimit, DefaultReserve, DefaultXoffLevel),
-             32'hFFFFFF, "BUFFER after a refused RESERVE");
-  reg_write(tenant_register(14, TenantBuffer), buffer_value(24, 6, 1));
-  reg_write(tenant_register(15, TenantBuffer), buffer_value(24, 6, 1));
-  reg_expect(tenant_register(15, TenantBuffer), buffer_value(24, 6, 1), 32'hFFFFFF, "BUFFER raised after a lower one");
-  for (int t = 0; t < TenantCount; t++)
-    reg_write(tenant_register(t, TenantBuffer), buffer_value(DefaultLimit, DefaultReserve, DefaultXoffLevel));
+  // the edges of each range are taken
+  reg_write(tenant_register(4, TenantBuffer), buffer_value(LimitMin, ReserveMin, ReserveMin - 1));
+  reg_expect(tenant_register(4, TenantBuffer), buffer_value(LimitMin, ReserveMin, ReserveMin - 1), 32'hFFFFFF,
+             "BUFFER at the lowest LIMIT and RESERVE");
+  reg_write(tenant_register(4, TenantBuffer), buffer_value(LimitMax, ReserveMin, 0));
+  reg_expect(tenant_register(4, TenantBuffer), buffer_value(LimitMax, ReserveMin, 0), 32'hFFFFFF,
+             "BUFFER at LIMIT 28 and XOFF_LEVEL 0");
+  reg_write(tenant_register(4, TenantBuffer), buffer_value(LimitMax, LimitMax, LimitMax - 1));
+  reg_expect(tenant_register(4, TenantBuffer), buffer_value(LimitMax, LimitMax, LimitMax - 1), 32'hFFFFFF,
+             "BUFFER with RESERVE 28 and XOFF_LEVEL 27");
+  reg_write(tenant_register(4, TenantBuffer), BufferResetValue);
+
+  // With every tenant idle the free shared entries are 116 less the reserves, and a raise may take
+  // them less four. Tenants 0 to 14 go to RESERVE 7, a sum of 109 with 7 free.
+  for (int t = 0; t < TenantCount - 1; t++) reg_write(tenant_register(t, TenantBuffer), buffer_value(24, 7, 3));
+  expect_slverr_write(tenant_register(15, TenantBuffer), buffer_value(24, 8, 3), "RESERVE raised by 4 with 7 free");
+  reg_expect(tenant_register(15, TenantBuffer), BufferResetValue, 32'hFFFFFF, "BUFFER after a refused RESERVE");
+  reg_write(tenant_register(15, TenantBuffer), buffer_value(24, 7, 3));
+  reg_expect(tenant_register(15, TenantBuffer), buffer_value(24, 7, 3), 32'hFFFFFF, "BUFFER raised by 3 with 7 free");
+
+  // reserves now sum to 112, so no raise is left, and a sum above 116 is refused as well
+  expect_slverr_write(tenant_register(14, TenantBuffer), buffer_value(24, 8, 3), "RESERVE raised by 1 with 4 free");
+  expect_slverr_write(tenant_register(13, TenantBuffer), buffer_value(24, 12, 3), "RESERVE sum 117");
+  expect_slverr_write(tenant_register(12, TenantBuffer), buffer_value(LimitMax, LimitMax, 3), "RESERVE sum 133");
+  reg_expect(tenant_register(14, TenantBuffer), buffer_value(24, 7, 3), 32'hFFFFFF, "BUFFER after a refused raise");
+  reg_expect(tenant_register(13, TenantBuffer), buffer_value(24, 7, 3), 32'hFFFFFF, "BUFFER after a refused sum");
+  reg_write(tenant_register(14, TenantBuffer), buffer_value(24, 5, 3));
+  reg_write(tenant_register(15, TenantBuffer), buffer_value(24, 8, 3));
+  reg_expect(tenant_register(15, TenantBuffer), buffer_value(24, 8, 3), 32'hFFFFFF, "BUFFER raised after a lower one");
+  for (int t = 0; t < TenantCount; t++) reg_write(tenant_register(t, TenantBuffer), BufferResetValue);
 
   // epoch sets of an enabled tenant
   layout = cluster_layout(seed, 24, 10, 0, 0, 0, rules);
@@ -497,13 +517,13 @@ task automatic test_register_errors();
   repeat (400) @(posedge clk);
 
   // both tenants now hold entries
-  expect_slverr_write(tenant_register(6, TenantBuffer), buffer_value(24, 5, 1), "RESERVE of a tenant holding keys");
+  expect_slverr_write(tenant_register(6, TenantBuffer), buffer_value(24, 5, 3), "RESERVE of a tenant holding keys");
   expect_slverr_write(epoch_region_register(7, 0), region_value(3072, 10, 1'b1),
                       "active REGION of a disabled tenant holding keys");
   reg_expect(tenant_register(6, TenantBuffer), buffer_value(DefaultLimit, DefaultReserve, DefaultXoffLevel), 32'hFFFFFF,
              "BUFFER after a refused RESERVE");
-  reg_write(tenant_register(6, TenantBuffer), buffer_value(30, DefaultReserve, 2));
-  reg_expect(tenant_register(6, TenantBuffer), buffer_value(30, DefaultReserve, 2), 32'hFFFFFF,
+  reg_write(tenant_register(6, TenantBuffer), buffer_value(LimitMax, DefaultReserve, 2));
+  reg_expect(tenant_register(6, TenantBuffer), buffer_value(LimitMax, DefaultReserve, 2), 32'hFFFFFF,
              "BUFFER LIMIT and XOFF_LEVEL changed while the tenant holds keys");
 
   // inactive set while a flip is pending; tenant 6 may have no key in flight at the moment the flip
@@ -608,8 +628,7 @@ task automatic check_reset_values(string when);
   for (int t = 0; t < TenantCount; t++) begin
     reg_expect(tenant_register(t, TenantConfig), config_value(1'b0, DefaultWeight), 32'hFF01, $sformatf(
                "%s: tenant %0d CONFIG", when, t));
-    reg_expect(tenant_register(t, TenantBuffer), buffer_value(DefaultLimit, DefaultReserve, DefaultXoffLevel),
-               32'hFFFFFF, $sformatf("%s: tenant %0d BUFFER", when, t));
+    reg_expect(tenant_register(t, TenantBuffer), BufferResetValue, '1, $sformatf("%s: tenant %0d BUFFER", when, t));
     reg_expect(tenant_register(t, TenantStatus), 0, 32'h7, $sformatf("%s: tenant %0d STATUS", when, t));
     reg_expect(tenant_register(t, TenantDoneCount), 0, '1, $sformatf("%s: tenant %0d DONE_COUNT", when, t));
     reg_expect(epoch_region_register(t, 0), 0, 32'h801F_FFFF, $sformatf("%s: tenant %0d EPOCH0_REGION", when, t));
@@ -639,7 +658,7 @@ task automatic test_reset_values();
   layout = cluster_layout(seed, 24, 10, 0, 0, 0, rules);
   check(layout != null, "cluster layout failed");
   if (layout == null) return;
-  reg_write(tenant_register(3, TenantBuffer), buffer_value(30, 6, 3));
+  reg_write(tenant_register(3, TenantBuffer), buffer_value(LimitMax, 6, 3));
   load_tenant(0, layout, rules, 1'b1, 9);
   push_keys(0, rules, 200, 80);
   drain();

@@ -16,6 +16,9 @@
   localparam real FairShareTarget = 0.95;
   localparam int IdleLatencyTarget = 20;
   localparam int RecirculationCycles = 13;  // grant of a chained key to its next grant
+  localparam int StallSpan = SourceCount + 1;  // cycles from an admissible head to key_tready high
+  localparam longint RobSlotCount = longint'(RobSlots);
+  localparam longint PortStages = longint'(SliceDepth) + longint'(OutputStageDepth);  // beside the slots
 
   // MIXED-CHAIN LAYOUT
   // Index entry e points at a chain of 1 + e % 4 rows. The chains share four rows: three rows of filler
@@ -33,6 +36,8 @@
   tb_layout traffic_layout[TenantCount];
   tb_rule_t traffic_rules [TenantCount][$];
   tb_rule_t traffic_live  [TenantCount][$];
+  int       traffic_weight[TenantCount] = '{default: DefaultWeight};
+  int       traffic_limit_max[TenantCount] = '{default: DefaultLimit};  // largest LIMIT since the plan was cleared
 
   function automatic tb_rule_t wildcard_rule(int priority_value, int index, int action);
     tb_rule_t r;
@@ -115,6 +120,7 @@
   endfunction
 
   task automatic load_mixed(int tenant, int weight, bit with_spill = 1'b1);
+    traffic_weight[tenant] = weight;
     traffic_layout[tenant] = mixed_layout(tenant, with_spill);
     load_tenant(tenant, traffic_layout[tenant], traffic_rules[tenant], 1'b1, weight);
   endtask
@@ -268,6 +274,162 @@
     end
   end
 
+  // SENDER CONFORMANCE
+  // An honouring sender starts no key of a tenant stop_window cycles after that tenant's key_xoff bit
+  // was high. A start is a key shown in a cycle where the port was not holding one from the cycle before.
+  logic [TenantCount-1:0] xoff_past[8];
+  bit   [SourceCount-1:0] port_holding = '0;
+  bit   [SourceCount-1:0] honoured_before = '0;  // the mode is judged only when it held on both edges
+  longint                 sender_starts[SourceCount];
+  longint                 sender_errors = 0;
+
+  function automatic bit source_honours(int source, output int window);
+    case (source)
+      0: begin window = u_source0.stop_window; return u_source0.honour_xoff; end
+      1: begin window = u_source1.stop_window; return u_source1.honour_xoff; end
+      2: begin window = u_source2.stop_window; return u_source2.honour_xoff; end
+      default: begin window = u_source3.stop_window; return u_source3.honour_xoff; end
+    endcase
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n || u_scoreboard.in_reset) begin
+      port_holding = '0;
+      honoured_before = '0;
+      foreach (xoff_past[w]) xoff_past[w] = '0;
+    end else begin
+      for (int s = 0; s < SourceCount; s++) begin
+        int window;
+        bit honours;
+        honours = source_honours(s, window);
+        if (key_tvalid[s] && !port_holding[s]) begin
+          tb_port_key_t item;
+          item = key_unpack(key_tdata[s]);
+          sender_starts[s]++;
+          if (honours && honoured_before[s] && window >= 1 && window <= 8 && xoff_past[window-1][item.tenant]) begin
+            if (sender_errors < 10)
+              fail($sformatf("source %0d started a key of tenant %0d %0d cycles after its key_xoff bit was high",
+                             s, item.tenant, window));
+            sender_errors++;
+          end
+        end
+        port_holding[s] = key_tvalid[s] && !key_tready[s];
+        honoured_before[s] = honours;
+      end
+      for (int w = 7; w > 0; w--) xoff_past[w] = xoff_past[w-1];
+      xoff_past[0] = key_xoff;
+    end
+  end
+
+  // SOURCE STALLS
+  // key_tready low through StallSpan + 2 cycles with a reorder slot certainly free shows a head key that
+  // waited (see HEAD KEYS WAITING below). Where a test's setup leaves every head key budget or headroom,
+  // it sets stall_guard and such a wait fails.
+  int     stall_run    [SourceCount];
+  int     stall_longest[SourceCount];
+  longint stall_cycles [SourceCount];  // cycles in which the head certainly waited
+  int     stall_tenant [SourceCount];  // tenant of the older key in the slice during the longest run
+  bit     stall_guard  [SourceCount];
+  longint stall_errors = 0;
+  int     slice_older  [SourceCount];  // tenant of the older of the last two keys taken
+  int     slice_newer  [SourceCount];
+
+  function automatic void clear_stalls();
+    for (int s = 0; s < SourceCount; s++) begin
+      stall_run[s] = 0;
+      stall_longest[s] = 0;
+      stall_cycles[s] = 0;
+      stall_tenant[s] = -1;
+      stall_guard[s] = 1'b0;
+    end
+    stall_errors = 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n || u_scoreboard.in_reset) begin
+      foreach (stall_run[s]) stall_run[s] = 0;
+    end else begin
+      for (int s = 0; s < SourceCount; s++) begin
+        if (key_tvalid[s] && key_tready[s]) begin
+          tb_port_key_t item;
+          item = key_unpack(key_tdata[s]);
+          slice_older[s] = slice_newer[s];
+          slice_newer[s] = item.tenant;
+        end
+        if (!key_tready[s] && source_taken[s] - source_answered[s] < RobSlotCount - 4) stall_run[s]++;
+        else stall_run[s] = 0;
+        if (stall_run[s] > StallSpan + 1) stall_cycles[s]++;
+        if (stall_run[s] > stall_longest[s]) begin
+          stall_longest[s] = stall_run[s];
+          stall_tenant[s]  = slice_older[s];
+        end
+        if (stall_guard[s] && stall_run[s] == StallSpan + 2) begin
+          if (stall_errors < 10)
+            fail($sformatf("source %0d: head key of tenant %0d waited with a reorder slot free, so an honoured key found neither budget nor headroom",
+                           s, slice_older[s]));
+          stall_errors++;
+        end
+      end
+    end
+  end
+
+  function automatic void report_stalls(string name);
+    for (int s = 0; s < SourceCount; s++)
+    $display("%s: source %0d longest run of key_tready low with reorder slots free %0d cycles (head tenant %0d), %0d cycles of certain head waits, %0d keys started",
+             name, s, stall_longest[s], stall_tenant[s], stall_cycles[s], sender_starts[s]);
+  endfunction
+
+  // REORDER OCCUPANCY
+  // P(t) of the residence budget: a key of t is done within (LIMIT + head) x C x S / WEIGHT granted
+  // passes, the other tenants complete at most that times (S - WEIGHT) / S keys meanwhile, and up to
+  // BufferEntries more keys of the source can wait in the key buffer. head is three per source the
+  // tenant sends on, S counts every tenant with traffic, and C is the longest chain of the layout. At
+  // the ports a source can also hold keys in its slice and results in the output stage.
+  function automatic bit has_traffic(int tenant);
+    return traffic_source_mask[tenant] != 0 && (traffic_backlog[tenant] > 0 || traffic_cap[tenant] > 0);
+  endfunction
+
+  function automatic real reorder_bound(int tenant);
+    int weight_sum;
+    int head;
+    real residence;
+    weight_sum = 0;
+    for (int t = 0; t < TenantCount; t++) if (has_traffic(t)) weight_sum += traffic_weight[t];
+    head = HeadroomPerSource * $countones(4'(traffic_source_mask[tenant]));
+    residence = real'((traffic_limit_max[tenant] + head) * traffic_layout[tenant].largest_chain) * real'(weight_sum) /
+        real'(traffic_weight[tenant]);
+    return residence * real'(weight_sum - traffic_weight[tenant]) / real'(weight_sum) + real'(BufferEntries);
+  endfunction
+
+  task automatic check_occupancy(string name);
+    for (int s = 0; s < SourceCount; s++) begin
+      real bound;
+      int  bound_tenant;
+      longint ports_bound;
+      bound = 0.0;
+      bound_tenant = -1;
+      for (int t = 0; t < TenantCount; t++) begin
+        if (has_traffic(t) && traffic_source_mask[t][s] && reorder_bound(t) > bound) begin
+          bound = reorder_bound(t);
+          bound_tenant = t;
+        end
+      end
+      if (bound_tenant < 0) continue;
+      ports_bound = longint'($floor(bound)) + PortStages;
+      $display("%s: source %0d peak reorder occupancy %0d keys (taken less answered), P %0.1f from tenant %0d (LIMIT %0d, %0d headroom, chain %0d, WEIGHT %0d), %0d at the ports",
+               name, s, source_outstanding_max[s], bound, bound_tenant, traffic_limit_max[bound_tenant],
+               HeadroomPerSource * $countones(4'(traffic_source_mask[bound_tenant])),
+               traffic_layout[bound_tenant].largest_chain, traffic_weight[bound_tenant], ports_bound);
+      if (bound >= real'(RobSlots)) begin
+        $display("%s: source %0d: P exceeds the %0d reorder slots, so the bound is the slot count", name, s, RobSlots);
+        ports_bound = RobSlotCount + PortStages;
+      end
+      check(source_outstanding_max[s] <= ports_bound, $sformatf(
+            "%s: source %0d held %0d keys without a result, more than its bound of %0d", name, s,
+            source_outstanding_max[s], ports_bound));
+    end
+  endtask
+
   // EXPECTED COUNTS
   // Passes, HIT and MISS of every key taken, from the tenant's layout and the reference model.
   bit     expect_counting = 1'b0;
@@ -299,13 +461,20 @@
   end
 
   // BUFFER MODEL
-  // The budget rule is evaluated on bounds of each tenant's occupancy taken from the ports. The upper
-  // bound counts every key taken and not answered. The lower bound counts keys certainly admitted
-  // (all but the last two taken on each source, which may still sit in its slice) and not yet released.
-  // A key is certainly not released while its result is more than release_lag cycles away, which holds
-  // only for a tenant alone on its source with chains of one length, because its keys then finish in
-  // order, and only with the result port always ready. Other tenants assume a release at any time
-  // after the recirculation loop. key_xoff is judged only where every budget the bounds allow agrees.
+  // The budget rule is evaluated on bounds of the keys each tenant holds, ordinary and headroom alike,
+  // taken from the ports. The upper bound counts every key taken and not answered. The lower bound
+  // counts keys certainly admitted (all but the last two taken on each source, which may still sit in
+  // its slice) and not yet released. A key is certainly not released while its result is more than
+  // release_lag cycles away, which holds only for a tenant alone on its source with chains of one
+  // length, because its keys then finish in order, and only with the result port always ready. Other
+  // tenants assume a release at any time after the recirculation loop. key_xoff is judged only where
+  // every budget the bounds allow agrees.
+  //
+  // With K the keys a tenant holds, budget - head equals min(LIMIT - K, RESERVE - K + F), clamped below
+  // at -head, where F is the ordinary pool less the shared entries of the other tenants. key_xoff
+  // therefore depends on K alone, and the usual budget of K keys can be compared with XOFF_LEVEL. The
+  // others' shared entries count ordinary keys only, so the upper budget bound discounts their
+  // possible headroom keys. F never falls below 0, as a tenant without entries is never in xoff.
   localparam int ModelRing = 256;
   localparam int ModelLag = 80;
   localparam int ModelSlack = 4;
@@ -315,6 +484,7 @@
   int     model_reserve    [TenantCount];
   int     model_level      [TenantCount];
   int     model_release_lag[TenantCount];
+  int     model_head_max   [TenantCount];  // headroom keys a tenant can hold, three per source it uses
   bit     model_on = 1'b0;
   int     model_step = 0;
 
@@ -329,6 +499,7 @@
   int                     ring_pair     [ModelRing][SourceCount];  // tenant of both last two keys, or -1
   logic [TenantCount-1:0] ring_xoff     [ModelRing];
   logic [SourceCount-1:0] ring_tready   [ModelRing];
+  logic [SourceCount-1:0] ring_rob_free [ModelRing];  // a reorder slot certainly free
   int                     ring_budget_lo[ModelRing][TenantCount];
   int                     ring_budget_hi[ModelRing][TenantCount];
 
@@ -346,31 +517,43 @@
       model_reserve[t] = DefaultReserve;
       model_level[t] = DefaultXoffLevel;
       model_release_lag[t] = 0;
+      model_head_max[t] = HeadroomEntries;
+      traffic_limit_max[t] = DefaultLimit;
     end
   endfunction
 
   task automatic set_buffer(int tenant, int limit, int reserve, int level);
     reg_write(tenant_register(tenant, TenantBuffer), buffer_value(limit, reserve, level));
+    if (limit > traffic_limit_max[tenant]) traffic_limit_max[tenant] = limit;
     model_limit[tenant] = limit;
     model_reserve[tenant] = reserve;
     model_level[tenant] = level;
   endtask
 
-  function automatic void model_budgets(input int occupancy[TenantCount], output int budget[TenantCount]);
+  // Budgets of tenants holding the given keys. For an upper bound the other tenants' shared entries
+  // leave out as many of their keys as can be headroom keys.
+  function automatic void model_budgets(input int held[TenantCount], output int budget[TenantCount],
+                                        input bit upper = 1'b0);
     int reserve_sum;
+    int shared[TenantCount];
     int shared_used;
     reserve_sum = 0;
     shared_used = 0;
     for (int t = 0; t < TenantCount; t++) begin
+      int ordinary;
+      ordinary = upper ? held[t] - model_head_max[t] : held[t];
       reserve_sum += model_reserve[t];
-      if (occupancy[t] > model_reserve[t]) shared_used += occupancy[t] - model_reserve[t];
+      shared[t] = ordinary > model_reserve[t] ? ordinary - model_reserve[t] : 0;
+      shared_used += shared[t];
     end
     for (int t = 0; t < TenantCount; t++) begin
       int own;
+      int pool;
       int pooled;
-      own = model_limit[t] - occupancy[t];
-      pooled = (model_reserve[t] > occupancy[t] ? model_reserve[t] - occupancy[t] : 0) + BufferEntries - reserve_sum -
-          shared_used;
+      own  = model_limit[t] - held[t];
+      pool = OrdinaryEntries - reserve_sum - (shared_used - shared[t]);
+      if (pool < 0) pool = 0;
+      pooled = model_reserve[t] - held[t] + pool;
       budget[t] = own < pooled ? own : pooled;
       if (budget[t] < 0) budget[t] = 0;
     end
@@ -406,18 +589,20 @@
       total_lo += occupancy_lo[t];
       reserve_sum += model_reserve[t];
       if (occupancy_lo[t] > model_reserve[t]) shared_lo += occupancy_lo[t] - model_reserve[t];
-      if (occupancy_lo[t] > model_limit[t] && occupancy_errors < 10)
-        fail($sformatf("buffer model: tenant %0d holds at least %0d entries near cycle %0d, LIMIT is %0d", t,
-                       occupancy_lo[t], model_cycle(), model_limit[t]));
-      if (occupancy_lo[t] > model_limit[t]) occupancy_errors++;
+      if (occupancy_lo[t] > model_limit[t] + model_head_max[t] && occupancy_errors < 10)
+        fail($sformatf(
+             "buffer model: tenant %0d holds at least %0d entries near cycle %0d, LIMIT is %0d with %0d headroom keys",
+             t, occupancy_lo[t], model_cycle(), model_limit[t], model_head_max[t]));
+      if (occupancy_lo[t] > model_limit[t] + model_head_max[t]) occupancy_errors++;
     end
-    if ((total_lo > BufferEntries || shared_lo > BufferEntries - reserve_sum) && occupancy_errors < 10)
-      fail($sformatf("buffer model: at least %0d entries held (%0d shared) near cycle %0d", total_lo, shared_lo,
-                     model_cycle()));
-    if (total_lo > BufferEntries || shared_lo > BufferEntries - reserve_sum) occupancy_errors++;
+    if ((total_lo > BufferEntries || shared_lo > OrdinaryEntries - reserve_sum + HeadroomEntries) &&
+        occupancy_errors < 10)
+      fail($sformatf("buffer model: at least %0d entries held (%0d beyond the reserves) near cycle %0d", total_lo,
+                     shared_lo, model_cycle()));
+    if (total_lo > BufferEntries || shared_lo > OrdinaryEntries - reserve_sum + HeadroomEntries) occupancy_errors++;
 
     model_budgets(occupancy_hi, budget_lo);
-    model_budgets(occupancy_lo, budget_hi);
+    model_budgets(occupancy_lo, budget_hi, 1'b1);
     for (int t = 0; t < TenantCount; t++) begin
       ring_budget_lo[here][t] = budget_lo[t];
       ring_budget_hi[here][t] = budget_hi[t];
@@ -467,31 +652,30 @@
       end
     end
 
-    // head keys waiting for budget, judged two cycles back so the window is centred
+    // HEAD KEYS WAITING
+    // A head key that can be admitted stays admissible until it is, because only its own source takes
+    // that source's headroom and reorder slots, and round robin admits it within SourceCount cycles.
+    // key_tready low from one cycle before to StallSpan cycles after a cycle with a free reorder slot
+    // therefore shows a head that waited in it. Such a head lacks budget or has a tenant holding a
+    // headroom key, so the upper bound counts every cycle with a key of the tenant in a slice.
     begin
       int middle;
-      int earlier;
-      int later;
-      middle = (step - 2) % ModelRing;
-      earlier = (step - 3) % ModelRing;
-      later  = (step - 1) % ModelRing;
+      middle = step - StallSpan - 1;
       for (int t = 0; t < TenantCount; t++) begin
-        int lowest;
         int highest;
         bit stalled_head;
-        lowest  = ring_budget_lo[here][t];
-        highest = ring_budget_hi[here][t];
-        for (int back = 1; back <= ModelSlack; back++) begin
-          int k;
-          k = (step - back) % ModelRing;
-          if (ring_budget_lo[k][t] < lowest) lowest = ring_budget_lo[k][t];
-          if (ring_budget_hi[k][t] > highest) highest = ring_budget_hi[k][t];
-        end
+        highest = 0;
+        for (int k = middle - ModelSlack / 2; k <= middle + ModelSlack / 2; k++)
+        if (ring_budget_hi[k%ModelRing][t] > highest) highest = ring_budget_hi[k%ModelRing][t];
         stalled_head = 1'b0;
-        for (int s = 0; s < SourceCount; s++)
-        if (ring_pair[middle][s] == t && !ring_tready[earlier][s] && !ring_tready[middle][s] && !ring_tready[later][s])
-          stalled_head = 1'b1;
-        if (ring_in_slice[middle][t] && lowest == 0) backpressure_hi[t]++;
+        for (int s = 0; s < SourceCount; s++) begin
+          bit low_throughout;
+          low_throughout = 1'b1;
+          for (int k = middle - 1; k <= middle + StallSpan; k++) if (ring_tready[k%ModelRing][s]) low_throughout = 1'b0;
+          if (ring_pair[middle%ModelRing][s] == t && ring_rob_free[middle%ModelRing][s] && low_throughout)
+            stalled_head = 1'b1;
+        end
+        if (ring_in_slice[middle%ModelRing][t]) backpressure_hi[t]++;
         if (stalled_head && highest == 0) backpressure_lo[t]++;
       end
     end
@@ -527,6 +711,7 @@
     ring_pair[here][s] = (model_recent[s][0] == model_recent[s][1]) ? model_recent[s][1] : -1;
     ring_xoff[here] = key_xoff;
     ring_tready[here] = key_tready;
+    for (int s = 0; s < SourceCount; s++) ring_rob_free[here][s] = source_taken[s] - source_answered[s] < RobSlotCount - 4;
     if (model_step >= ModelLag + ModelFirstStep) model_evaluate(model_step - ModelLag);
     model_step++;
   endfunction
@@ -541,6 +726,7 @@
       backpressure_lo[t] = 0;
       backpressure_hi[t] = 0;
       occupancy_lo_max[t] = 0;
+      model_head_max[t] = HeadroomPerSource * $countones(4'(traffic_source_mask[t]));
     end
     for (int s = 0; s < SourceCount; s++) model_recent[s] = '{-1, -1};
     model_on = 1'b1;
@@ -663,6 +849,7 @@
       expect_misses[t] = 0;
     end
     for (int s = 0; s < SourceCount; s++) source_outstanding_max[s] = 0;
+    clear_stalls();
   endtask
 
   task automatic load_all_mixed(int weight[TenantCount]);
@@ -701,7 +888,8 @@
   // FAIRNESS WITH A FLOODING TENANT
   // The share of a tenant is the passes granted in the window to all tenants with keys waiting
   // throughout it (all 16 here), divided by their number, since the weights are equal. Every tenant
-  // other than the flooder must receive at least 95% of it.
+  // other than the flooder must receive at least 95% of it. Every sender honours key_xoff within the
+  // stop window, and the peak reorder occupancy of each source is held to its residence bound.
   task automatic test_fairness_flood(bit shared);
     int weight[TenantCount];
     int flooder;
@@ -724,10 +912,14 @@
     end
     traffic_mix[flooder] = '{0, 0, 0, 1};
     traffic_backlog[flooder] = 48;
+    set_sources(1'b1, 0);
     start_feeding();
     measure_window(3000, 100000);
     stop_feeding();
     drain(600000);
+    report_stalls(name);
+    check_occupancy(name);
+    check(sender_errors == 0, $sformatf("%s: %0d keys started against key_xoff", name, sender_errors));
 
     total = 0;
     for (int t = 0; t < TenantCount; t++) total += window_passes(t);
@@ -763,8 +955,8 @@
   endtask
 
   // INTERLEAVED ROUNDS
-  // Every weight is 255. Tenant 0 may hold 68 entries and floods four-pass keys. The others hold 4
-  // entries each. A small tenant's fair share is the equal share of all passes, or what 4 entries
+  // Every weight is 255. Tenant 0 may hold LimitMax entries and floods four-pass keys. The others
+  // hold 4 entries each. A small tenant's fair share is the equal share of all passes, or what 4 entries
   // can carry (one pass per entry per recirculation loop) if that is less.
   task automatic test_interleaved_rounds();
     int weight[TenantCount];
@@ -777,7 +969,7 @@
     watchdog(1000000);
     traffic_reset_state();
     foreach (weight[t]) weight[t] = 255;
-    set_buffer(0, 68, 4, DefaultXoffLevel);
+    set_buffer(0, LimitMax, 4, DefaultXoffLevel);
     for (int t = 1; t < TenantCount; t++) set_buffer(t, 4, 4, DefaultXoffLevel);
     load_all_mixed(weight);
     for (int t = 0; t < TenantCount; t++) begin
@@ -819,7 +1011,7 @@
     end
     $display("interleaved_rounds: lowest small-tenant share %0.3f of fair (tenant %0d), target %0.2f", worst,
              worst_tenant, FairShareTarget);
-    check(occupancy_lo_max[0] >= 60, $sformatf(
+    check(occupancy_lo_max[0] >= LimitMax - 8, $sformatf(
           "interleaved_rounds: tenant 0 held at most %0d entries by the lower bound, so the case was not reached",
           occupancy_lo_max[0]));
     check(xoff_errors == 0 && occupancy_errors == 0, "interleaved_rounds: buffer model disagreed");
@@ -829,8 +1021,9 @@
   // KEY_XOFF AND THE BUDGET RULE
   // Tenant 0 floods four-pass keys alone on source 0, tenant 1 floods single-pass keys alone on
   // source 1, tenants 2 and 3 share source 2 with mixed chains, and tenant 4 keeps at most its
-  // RESERVE of keys outstanding alone on source 3. Tenant 5 is enabled and idle with an XOFF_LEVEL
-  // that only the shared pool can reach, and tenants 6 and 7 check the level at an empty buffer.
+  // RESERVE of keys outstanding alone on source 3. Tenant 5 is enabled and idle at the highest
+  // XOFF_LEVEL its RESERVE allows, so its key_xoff bit must stay low while the others drain the shared
+  // pool, and tenants 6 and 7 check the level at an empty buffer.
   longint guard_taken[$];
   longint guard_latency_max = 0;
   bit     guard_watch = 1'b0;
@@ -860,13 +1053,13 @@
     traffic_reset_state();
     reg_write(RegUpdateGap, 2);
     weight = '{1, 4, 8, 8, 8, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1};
-    set_buffer(0, 40, 4, 6);
-    set_buffer(1, 30, 6, 3);
-    set_buffer(3, 12, 4, 4);
+    set_buffer(0, LimitMax, 4, 3);
+    set_buffer(1, LimitMax, 6, 3);
+    set_buffer(3, 12, 5, 4);
     set_buffer(guard, 16, 8, 2);
-    set_buffer(5, 24, 4, 20);
-    set_buffer(6, 8, 4, 8);
-    set_buffer(7, 10, 4, 9);
+    set_buffer(5, 24, 20, 19);
+    set_buffer(6, 8, 4, 3);
+    set_buffer(7, 10, 4, 0);
     for (int t = 0; t < 6; t++) begin
       load_mixed(t, weight[t]);
       expect_enabled[t] = 1'b1;
@@ -910,9 +1103,12 @@
     guard_watch = 1'b0;
     check_idle_xoff("after traffic");
 
-    // a level at the idle budget turns key_xoff on at once
-    set_buffer(7, 10, 4, 10);
-    check_idle_xoff("after XOFF_LEVEL of tenant 7 was raised to its LIMIT");
+    // a level at the RESERVE is refused, and the highest legal level leaves an idle tenant out of xoff
+    reg_write(tenant_register(7, TenantBuffer), buffer_value(10, 4, 4), RespSlverr);
+    reg_expect(tenant_register(7, TenantBuffer), buffer_value(10, 4, 0), 32'hFF_FFFF,
+               "BUFFER of tenant 7 after a refused XOFF_LEVEL");
+    set_buffer(7, 10, 9, 8);
+    check_idle_xoff("after tenant 7 was set to RESERVE 9 and XOFF_LEVEL 8");
 
     // model agreement
     low_checks  = 0;
@@ -930,7 +1126,9 @@
     check(low_checks >= 1000 && high_checks >= 1000, $sformatf(
           "%s: the buffer model could judge key_xoff in only %0d low and %0d high tenant-cycles", name, low_checks,
           high_checks));
-    check(xoff_high_checks[5] > 0, $sformatf("%s: the shared pool never certainly turned tenant 5's key_xoff on", name));
+    check(xoff_low_checks[5] >= 1000 && xoff_high_checks[5] == 0, $sformatf(
+          "%s: idle tenant 5 was judged low in %0d and high in %0d cycles", name, xoff_low_checks[5],
+          xoff_high_checks[5]));
     check(xoff_errors == 0, $sformatf("%s: %0d key_xoff disagreements with the budget rule", name, xoff_errors));
     check(occupancy_errors == 0, $sformatf("%s: %0d buffer occupancy errors", name, occupancy_errors));
 
@@ -1018,26 +1216,45 @@
     start_feeding();
     repeat (8000) @(posedge clk);
 
-    // results stopped until every source has used its reorder slots
+    // results stopped until every source has used its reorder slots, mostly with single-pass keys to
+    // keep the fill short
     stop_feeding();
     set_sources(1'b1, 0);
     for (int s = 0; s < SourceCount; s++) source_outstanding_max[s] = 0;
     for (int s = 0; s < SourceCount; s++)
-    for (int k = 0; k < 170; k++) begin
+    for (int k = 0; k < RobSlots + OutputStageDepth + SliceDepth + 8; k++) begin
       int t;
       t = (s + SourceCount * random_below(2)) % tenants;
-      push_key(t, mixed_key(t, 1 + random_below(4)), s);
+      push_key(t, mixed_key(t, k % 8 == 0 ? 1 + random_below(4) : 1), s);
       traffic_pushed[t]++;
     end
     u_sink.stall = 1'b1;
-    repeat (3000) @(posedge clk);
+    begin
+      longint start;
+      int settled;
+      start   = cycle;
+      settled = 0;
+      while (settled < 200 && cycle - start < 8 * RobSlots * SourceCount) begin
+        bit full;
+        full = 1'b1;
+        for (int s = 0; s < SourceCount; s++) if (key_tready[s] || source_taken[s] - source_answered[s] < RobSlotCount) full = 1'b0;
+        settled = full ? settled + 1 : 0;
+        @(posedge clk);
+      end
+      $display("mixed_chains_order: reorder slots of every source taken after %0d cycles", cycle - start);
+    end
     for (int s = 0; s < SourceCount; s++) begin
       $display("mixed_chains_order: source %0d held up to %0d keys without a result while the port was stopped, %0d at the end with key_tready %b",
                s, source_outstanding_max[s], source_taken[s] - source_answered[s], key_tready[s]);
-      check(source_outstanding_max[s] >= 128 && source_outstanding_max[s] <= 132, $sformatf(
-            "mixed_chains_order: source %0d had %0d keys without a result, 128 reorder slots, 2 in the output stage and 2 in the slice expected",
+      check(source_outstanding_max[s] >= RobSlotCount &&
+            source_outstanding_max[s] <= RobSlotCount + PortStages,
+            $sformatf(
+            "mixed_chains_order: source %0d had %0d keys without a result, %0d reorder slots, %0d in the output stage and %0d in the slice expected",
             s,
-            source_outstanding_max[s]
+            source_outstanding_max[s],
+            RobSlots,
+            OutputStageDepth,
+            SliceDepth
             ));
     end
     u_sink.stall = 1'b0;
@@ -1079,6 +1296,9 @@
       load_mixed(t, weight[t], t != 7);
       expect_enabled[t] = 1'b1;
     end
+
+    // At weight 1 the disabled tenant would get only the slots the others leave.
+    reg_write(tenant_register(6, TenantConfig), config_value(1'b0, weight[6]));
     for (int t = 0; t < 8; t++) begin
       traffic_backlog[t] = 8;
       traffic_source_mask[t] = 7;
@@ -1086,7 +1306,7 @@
     traffic_source_mask[3] = 8;
     traffic_mix[3] = '{1, 0, 0, 0};
     traffic_mix[7] = '{1, 0, 0, 0};
-    model_release_lag[3] = 8;
+    model_release_lag[3] = IdleLatencyTarget;  // results of source 3 also wait for the result port
     set_sources(1'b1, 0);
     u_source3.honour_xoff = 1'b0;
     expect_counting = 1'b1;

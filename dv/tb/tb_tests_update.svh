@@ -2117,7 +2117,7 @@
     header_expected["PAC_CONFIG_WEIGHT_SHIFT"] = longint'(8);
     header_expected["PAC_CONFIG_WEIGHT_MASK"] = longint'('hFF00);
     header_expected["PAC_BUFFER_OFFSET"] = longint'(TenantBuffer);
-    header_expected["PAC_BUFFER_RESET"] = longint'('h00010418);
+    header_expected["PAC_BUFFER_RESET"] = longint'(BufferResetValue);
     header_expected["PAC_BUFFER_LIMIT_SHIFT"] = longint'(0);
     header_expected["PAC_BUFFER_LIMIT_MASK"] = longint'('hFF);
     header_expected["PAC_BUFFER_RESERVE_SHIFT"] = longint'(8);
@@ -2125,11 +2125,11 @@
     header_expected["PAC_BUFFER_XOFF_LEVEL_SHIFT"] = longint'(16);
     header_expected["PAC_BUFFER_XOFF_LEVEL_MASK"] = longint'('hFF0000);
     header_expected["PAC_BUFFER_LIMIT_MIN"] = longint'(4);
-    header_expected["PAC_BUFFER_LIMIT_MAX"] = longint'(68);
+    header_expected["PAC_BUFFER_LIMIT_MAX"] = longint'(LimitMax);
     header_expected["PAC_BUFFER_RESERVE_MIN"] = longint'(4);
-    header_expected["PAC_BUFFER_RESERVE_TOTAL_MAX"] = longint'(BufferEntries);
+    header_expected["PAC_BUFFER_RESERVE_TOTAL_MAX"] = longint'(OrdinaryEntries);
     header_expected["PAC_BUFFER_RESERVE_RAISE_MARGIN"] = longint'(4);
-    header_expected["PAC_BUFFER_XOFF_LEVEL_MAX"] = longint'(68);
+    header_expected["PAC_BUFFER_XOFF_LEVEL_MAX"] = longint'(LimitMax) - 1;
     header_expected["PAC_STATUS_OFFSET"] = longint'(TenantStatus);
     header_expected["PAC_STATUS_RESET"] = longint'(0);
     header_expected["PAC_STATUS_FENCE_PENDING_SHIFT"] = longint'(0);
