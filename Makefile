@@ -1,5 +1,6 @@
 include tools/tools.mk
 include model/model.mk
+include formal/formal.mk
 
 .DEFAULT_GOAL := all
 
