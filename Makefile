@@ -148,10 +148,12 @@ mutants:
 
 # COVERAGE
 # Line, branch and cover-point coverage in Verilator over the tests of dv/coverage/tests.txt.
+# COV_OPTIONS=--report-only reports on the runs already in COV_DIR.
 COV_DIR ?= $(BUILD_DIR)/coverage
 COV_JOBS ?= $(shell nproc)
+COV_OPTIONS ?=
 export VLT_COV_BUILD VLT_COV_RUN VLT_COV_MERGE VLT_COV_ANNOTATE VLT_COV_RANK COV_DIR COV_JOBS
 
 .PHONY: coverage
 coverage:
-	python3 dv/coverage/run_coverage.py
+	python3 dv/coverage/run_coverage.py $(COV_OPTIONS)
