@@ -19,10 +19,10 @@ Block diagram
                                                               |                    3 compare stages)
                                                               v
                                                        pac_result_rob --> result
-                                                       (RB0 .. RB2, 128 slots per source)
+                                                       (RB0 .. RB3, ROB_SLOTS per source)
 
    update --> pac_update_engine --> update slots in the pipeline
-   AXI4-Lite --> pac_regs (configuration, status, counters, irq)
+   AXI4-Lite --> pac_regs (configuration, status, irq), pac_counters
 
 Units
 -----
@@ -55,16 +55,19 @@ Units
      - BK0 to RS0
      - 8 bank RAMs, comparators, first match in slot order, spill merge, done or next pass
    * - ``pac_result_rob``
-     - RB0 to RB2
-     - 128 reorder slots per source, round robin to the result port
+     - RB0 to RB3
+     - ``ROB_SLOTS`` reorder slots per source, round robin to the result port
    * - ``pac_update_engine``
      - 
      - Command staging and checks, update slot requests, fence and flip requests
    * - ``pac_regs``
      - 
-     - AXI4-Lite registers, epoch set checks, counters, error status and interrupt
+     - AXI4-Lite registers, epoch set checks, error status and interrupt
+   * - ``pac_counters``
+     - 
+     - Per-tenant 48-bit event counters and their read shadow
 
-Common pieces are ``pac_skid_buffer``, ``pac_rr_arbiter``, the RAM wrappers ``pac_ram_sp`` and ``pac_ram_1r1w`` and ``pac_reset_sync``. The RAM wrappers place ASAP7 fakeram and fakeregfile macros for arrays above 4,096 bits and flops below. Assertions sit in bound checker modules in ``rtl/checkers``, one per unit.
+Common pieces are ``pac_skid_buffer``, ``pac_rr_arbiter``, the RAM wrappers ``pac_ram_sp`` and ``pac_ram_1r1w`` and ``pac_reset_sync``. The RAM wrappers place ASAP7 fakeram and fakeregfile macros for arrays above 4,096 bits and flops below. ``pac_ram_1r1w`` tiles fakeregfile macros in width, and in depth with a registered row select that adds a cycle of read latency. In every mapping its read data holds until the next read replaces it. Assertions sit in bound checker modules in ``rtl/checkers``, one per unit.
 
 Pipeline
 --------
@@ -107,11 +110,32 @@ With the key handshake in cycle h, an idle engine moves a single-pass key as fol
    * - h+14
      - RB0
      - Reorder slot write, entry freed or returned to the ready list
-   * - h+15, h+16
-     - RB1, RB2
-     - Head select, result valid
+   * - h+15
+     - RB1
+     - Head pick, slot RAM read issued
+   * - h+16
+     - RB2
+     - Slot RAM read
+   * - h+17
+     - RB3
+     - Row select registered, result valid
 
 The recirculation loop from one grant of a chained key to the next is 13 cycles, so one tenant alone needs about 13 keys in flight to fill the pipeline, which its default limit of 24 allows.
+
+Result reorder buffer
+---------------------
+
+Each source owns ``ROB_SLOTS`` reorder slots, 2,048 by default. A key takes the tail slot of its source at admission and carries the slot number through the pipeline. The slot fields keep the package width, and a smaller ``ROB_SLOTS`` uses their low bits. The proof build has four slots per source, held in flops.
+
+- Storage. Each source has a 1R1W RAM of ``ROB_SLOTS`` words, 16 fakeregfile macros deep at full size. A word is the result without its source and reserved bits (57 bits), which the port fills in again. The read address comes straight from the head register. RAM contents are never reset.
+- Fill. A completion at RB0 writes the slot word and sets the slot's ready bit. A pass that goes round again writes nothing.
+- Ready bits. The 4 x ``ROB_SLOTS`` ready bits are flops with reset. Each source keeps a registered copy of the bit at its head, computed a cycle ahead from the bit of the slot after the head. The wide select is therefore off the pick path.
+- Head pick. At RB1 a round robin picks among the sources whose head is ready and issues the read of that slot. The ready bit is cleared and the head moves on.
+- Read credit. A read is issued only while fewer than three results are read and not sent, counting the two-entry output stage, the RAM output register and the read under way in the RAM. ``result_tready`` never reaches the pick, and a streaming port still gets one result per cycle.
+- Release. A result keeps its slot until it leaves the RAM output register at RB3, to the port or into the output stage. With the port stalled a source holds at most its ``ROB_SLOTS`` slots plus two results in the output stage.
+- Full. A count of taken slots per source drives the registered full flag that admission reads.
+
+An idle result reaches the port three cycles after its completion. With ``result_tready`` high, the oldest result of a source leaves within 7 cycles of being ready, because at most three results wait ahead of it behind the slots and each of the other three sources is read at most once before it.
 
 Throughput budget
 -----------------

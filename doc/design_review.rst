@@ -40,7 +40,7 @@ First review
      - ``tb_regs``, ``top_register_errors_v4_s10``
    * - A 64-slot reorder buffer per source caps one-source throughput with chained keys at 0.967 to 0.970 passes per cycle.
      - medium
-     - 128 reorder slots per source.
+     - 128 reorder slots per source, since grown to 2,048 by the reorder-capacity change.
      - ``top_single_source_chains_v4_s67``
    * - 297.6 Mpps at 1.5 passes per key needs 0.992 passes per cycle, above the 0.97 target.
      - low
@@ -64,8 +64,8 @@ Second review
      - ``tb_regs``, ``tb_pass_sched``, ``top_fence_flip_rules_v4_s84``, ``top_fence_after_gap_pass_v4_s85``, and the protocol models
    * - A four-pass flooder holding 24 entries shares a source with three single-pass tenants, and per-source order limits them to about 69 percent of their share.
      - high
-     - Open. Per-source order couples the tenants of a source by definition, so the case stands until the reorder capacity and xoff level are reworked.
-     - ``top_fairness_flood_shared_v4_s63`` (misses, listed)
+     - Reorder buffers of 2,048 slots per source and transit headroom, from the review of the reorder-capacity change below.
+     - ``top_fairness_flood_shared_v4_s63``
    * - Four weight-1 tenants with four-pass keys take all 64 shared entries before a weight-12 tenant starts, capping it near 31 percent of passes.
      - high
      - Per-tenant ``RESERVE`` register (at least 4, sum at most 128). Only the unreserved entries are shared.
@@ -78,3 +78,37 @@ Second review
      - high
      - ``update_tuser`` marks the first beat, and after reset the engine discards beats until one carries it.
      - ``tb_update_engine``, ``top_reset_each_port_v4_s88``
+
+Review of the reorder-capacity change
+-------------------------------------
+
+The change grows the reorder buffers to 2,048 slots per source and makes xoff cover keys in transit, so that a four-pass flooder sharing a source takes no share from its neighbours. One reviewer read it before the RTL was changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 37 25
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - With an xoff level of 4 and a limit of 4, an empty tenant's budget equals its level, so xoff never falls and a sender that honours it never sends. If xoff counted only limit room, an empty shared pool would leave the flooder's keys at the source head.
+     - high
+     - xoff follows the obtainable budget. ``LIMIT`` and ``RESERVE`` must stay above ``XOFF_LEVEL``, otherwise the write gets SLVERR.
+     - ``top_minimum_tenant_served_v4_s107``, ``top_register_errors_v4_s10``, ``tb_regs``, ``key_buffer_headroom_v4_s11``
+   * - 2,048 slots cover limits only up to about 30, while the limit register allowed 68. At limit 68 with all tenants on one source a source needs about 4,200 slots, and the neighbours fall to about 93 percent.
+     - medium-high
+     - ``LIMIT`` is capped at 28, and the residence bound is recounted with buffered keys and the drain, giving a peak of 1,988 results per source.
+     - ``top_fairness_all_one_source_v4_s101``, ``top_register_errors_v4_s10``
+   * - A limit lowered or a reserve raised in mid-traffic strands the keys already in transit at a source head for hundreds of cycles.
+     - medium
+     - A budget cut reaches xoff at once and admission three cycles later.
+     - ``top_fairness_limit_cut_v4_s104``, ``top_fairness_reserve_raise_v4_s105``, ``key_buffer_headroom_v4_s11``
+   * - The xoff vector is shared by the four sources, so a tenant sending on several sources has up to three keys in transit on each of them.
+     - medium
+     - Three headroom entries per source take keys that arrive without budget, and convert to ordinary entries as soon as their tenant has budget again, before any new key of that tenant.
+     - ``top_fairness_flood_two_sources_v4_s102``, ``top_fairness_flood_four_sources_v4_s103``, ``key_buffer_headroom_v4_s11``
+   * - The residence bound was stated in cycles and left out buffered keys and the drain.
+     - low
+     - The bound is stated in granted passes, and the slot budget recounted.
+     - The fairness tests above print the peak reorder occupancy per source and check it against the bound.

@@ -6,27 +6,37 @@ Each entry has one line and its reason. Failing tests are also listed in ``dv/te
 Failing tests
 -------------
 
-- ``top_fairness_flood_shared_v4_s63``: a four-pass flooder that shares source 0 with three tenants leaves them 0.442 of their pass share, against a target of 0.95. Results of one source leave in order, so the tenants of a source are coupled. The second review's case on this coupling is open.
+- ``top_hitless_saturated_v4_s83`` and ``top_hitless_saturated_v6_s91``: tenant 0, of weight 1 with chains of three rows, gets 88 (V6 87) HIT results while the inserts and removals run, below the test's own floor of 100 that makes sure the swapped tenants carry traffic. Every result matches the model. The floor was met before the headroom rework. We believe the change window is shorter because fences complete sooner, but this is not analysed.
 
 Missed targets and limits
 -------------------------
 
-- Timing before layout repair: full-size V4 synthesis (``make synth``) meets 450 MHz by its layout estimate with 108 ps to spare, but three paths miss with ideal wires and no repair: the index RAM address from the update command (-195 ps), the 48-bit counter increment in the register block (-44 ps) and the scheduler loop into the key buffer's list counts (-40 ps).
+- Timing of the key buffer: full-size V4 synthesis (``make synth``) misses 450 MHz by 120 ps on the path from a completing pass (``complete_data_rb0`` of the bucket match) through the release, the shared-pool count and the budget of every tenant into ``key_xoff``. xoff must follow the same next state as admission, so the release reaches it in one cycle. Every other unit meets the clock before layout repair, the key buffer's admission flags included.
 - Capacity: one tenant of 32K V4 rules (16K V6) cannot be placed in 4,096 bucket rows, because replicas, part-filled rows and the free-row reserve also take slots. About 22K to 24K ACL-style V4 rules fit at index width 14, and firewall-style sets of 32K overflow the 64 spill entries. The bucket memory holds 32,768 rule slots (16,384 in V6) as specified.
 - Update slots come at most once every 7 cycles whatever ``UPDATE_GAP`` says, because the update engine holds a command until its slot has passed the bucket stage.
-- The insert-rate tests place every rule set in one-row chains, so inserts into longer chains are measured only by their cost per change in ``top_hitless_saturated_v4_s83``, not by a rate.
-- The information-gain key selection of the testbench's table builder weighs a rule by its replica count rather than by two to the power of its wildcard bits as the reference does, because the reference's weight lets the few widest rules decide every bit.
-- The full-size V6 spill table synthesizes to about 139,000 cells, so a layout of V6 will have to be done unit by unit.
+- Of the insert-rate tests only ``top_insert_rate_v6_s90`` places its base set with chains longer than one row (up to three rows, 1.18 on average), so in V4 inserts into longer chains are measured only by their cost per change in ``top_hitless_saturated_v4_s83``, not by a rate.
+- A tenant that sends on several sources can hold three headroom keys on each, so the residence bound of the specification passes 2,048 reorder slots for such a tenant (2,168 at limit 28 on two sources), and a short stall of its source is not excluded. The fairness tests with the flooder on two and four sources reached full share with peaks of at most about 400 results per source.
+- The register block refuses a reserve sum above 116, but the raise margin already keeps raised reserves at or below 112, so only the unit testbench can reach that rule alone.
+- The formal proofs of the reorder buffer (order and progress) are bounded to 9 cycles and those of the key-buffer lists to 5 cycles, because k-induction did not close within the time-out. Within 5 cycles no freed key-buffer entry is reused.
+- The admission rules of the key buffer (headroom per source, limits, backed reserves, conversion before new admission) are checked only in simulation, not formally.
+- The formal scheduler bound covers weights 1 to 3 only, because the task for weights up to 255 did not finish within the time-out.
+- Verilator's line coverage counts procedural code and the arms of ``?:`` only, so logic written as plain continuous assignments is not measured by ``make coverage``. The cover points inside the engine are built only for coverage, so the simulator never evaluates them.
 
 Not built yet
 -------------
 
-- ``make pnr`` (layout of the reduced sizes, equivalence of the routed netlist, gate-level test from unknown state) is not built.
-- The ``coverage`` target (line and branch coverage with Verilator and the test plan's cover points) is not built.
-- The ``formal`` target (SymbiYosys proofs of the reorder buffer, the key-buffer guarantees and the scheduler bound) is not built. The same properties run as concurrent assertions in the bound checkers in every simulation.
+- ``make pnr`` lays out ``pac_pass_sched``, ``pac_key_select``, ``pac_index_stage``, ``pac_spill_table``, ``pac_bucket_match`` and ``pac_update_engine`` in V4 and V6. ``pac_key_buffer``, ``pac_ingress``, ``pac_result_rob``, ``pac_regs`` and ``pac_counters`` have not been laid out since their rework (``make pnr PNR_UNITS="pac_key_buffer pac_ingress pac_result_rob pac_regs pac_counters"``).
+- The ``coverage`` target (line and branch coverage with Verilator and the test plan's cover points) does not run in CI yet.
 
 Testbench limits
 ----------------
 
 - In Verilator a failing run stops at its first error, so later checks of that run do not execute.
 - The scoreboard raises an error on every mismatch, so ``top_scoreboard_catches_mixture_v4_s86`` repeats the version check itself to show that a mixed result is caught.
+- ``builder_v4_s1`` and ``builder_v6_s2`` require the builder's equation 5 key to fit only on Table 1, because on every generated set its source half replicates the wildcard-source rules past the threshold into far more than the 64 spill entries. Those builds, and the same key with the limits lifted, are printed as capacity studies.
+- ``top_builder_acl_*`` place their rules with the equation 5 key, which fits 400 ACL-style rules and gives chains of up to two rows (V4) and three rows (V6) for the engine to walk.
+- ``top_builder_firewall_*`` place their rules with the replica-weighted key, because the equation 5 key overflows the four-row chains of the V6 firewall-style set with its 32 spill entries.
+- ``top_insert_rate_*`` place their ACL-style base set with the equation 5 key, and ``top_insert_rate_firewall_*`` uses the replica-weighted key, because with the equation 5 key 38 of its 64 inserts would go to the spill and the rate would mostly measure spill writes.
+- ``top_wildcard_replicated_*``, ``top_hitless_saturated_*`` and the other tests that lay rules out at fixed MSB positions do not use the builder's key selection.
+- ``key_buffer_headroom_*`` keep one tenant at a time on the shared pool, so conversions that compete for shared entries in one cycle are checked only by the key-buffer checker in the other tests (planted fault M32 survives the headroom test).
+- The fairness tests compare the peak reorder occupancy of a tenant sending on four sources with ``ROB_SLOTS`` rather than with the specification's bound, which passes 2,048 for such a tenant.

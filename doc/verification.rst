@@ -17,20 +17,39 @@ builder on its own. The rule types, the match, the total order and the generator
 Key selection
 ~~~~~~~~~~~~~
 
-Two methods choose the key bits from ``{src_addr, dst_addr}``. Only the low ``width`` positions form
+Three methods choose the key bits from ``{src_addr, dst_addr}``. Only the low ``width`` positions form
 the index, and the rest are filled with distinct positions so that every select field is defined.
 
-- MSB takes the top bits of the two addresses, interleaved with the destination first. The split
-  between destination and source bits is the one that forces the fewest rules into the spill, then
-  needs the fewest rows, then is the most even.
-- Information gain picks bits greedily by equation 5 of the reference. A wildcard bit counts on both
-  sides and twice in the total, as in the paper. The gain of a bit is summed over the cells of the
-  partition built so far, weighted by cell size, so a bit that repeats an earlier one gains nothing.
+- MSB (``TbMethodMsb``) takes the top bits of the two addresses, interleaved with the destination
+  first. The split between destination and source bits is the one that forces the fewest rules into
+  the spill, then needs the fewest rows, then is the most even.
+- Information gain (``TbMethodGain``) is equation 5 of the reference as published. A rule weighs
+  ``2^m``, where ``m`` counts its wildcard bits among all candidate address bits, and adds ``2^(m-1)``
+  to the wildcard term of every bit it leaves open. The gain of each bit is computed once over the
+  whole set, and the key takes the bits of highest gain, half from each address (sections II.C and
+  II.D). The reference considers choosing bits one after another on the partition built so far and
+  rejects it (section II.C), so no bit is conditioned on another.
+- Replica gain (``TbMethodReplicaGain``) applies the same equation to replica counts and picks bits
+  greedily. A rule weighs as many times as it is replicated under the bits already chosen, and the
+  gain of a bit is summed over the cells of the partition built so far, weighted by cell size, so a bit
+  that repeats an earlier one gains nothing. Rules that pass the replication threshold leave the
+  statistics, and a bit is only taken while at most half of the spill entries go to such rules.
 
-We depart from the paper in one point. The paper weighs a rule by two to the power of its wildcard
-bits, which over 64 (V6 256) address bits lets the few widest rules decide every bit. We weigh a rule
-by its replica count under the bits already chosen. Rules that pass the replication threshold leave
-the statistics, and a bit is only taken while at most half of the spill entries go to such rules.
+The reference leaves ties open. We rank the more significant bit first, as the MSB key would, and the
+destination before the source. An odd width gives its extra bit to the address whose next bit ranks
+higher. The reference gives no key for Table 1, so ``tb_builder`` checks the gains of the top four
+bits of each address against values we worked out from equation 5, and the ten key bits that follow
+from them.
+
+Replica gain is kept because the equation 5 weight lets the few widest rules decide every bit. On the
+generated sets the source half of the key then replicates every rule with a wildcard source
+``2^(width/2)`` times, so far more rules pass a threshold of 16 than the 64 spill entries hold.
+
+The top-level tests choose the method by rule style. ACL-style sets (``builder_acl``, ``insert_rate``)
+are placed with equation 5, which fits them at the tests' thresholds of 64 and 32 and gives chains of
+up to three rows. Firewall-style sets (``builder_firewall``, ``insert_rate_firewall``) are placed with
+replica gain, because equation 5 overflows the chains of the V6 set and would send most of the
+firewall-style inserts to the spill.
 
 Placement
 ~~~~~~~~~
@@ -109,66 +128,319 @@ Testbench
 ~~~~~~~~~
 
 ``tb_builder`` checks the bit image of ``tb_rule_pack`` field by field against the rule format, the
-match at prefix and range edges, the rule-file parser, the ten-rule case (both methods at width 10,
-with five keys whose results were worked out by hand), refusals of layouts the engine cannot hold, a
-layout placed at an offset, and an empty set. It then builds ACL-style and firewall-style sets with
-both methods, prints the statistics and the chosen positions, and ends with ``TEST PASSED tb_builder``.
-The seed comes from ``+seed=N`` and the replication threshold from ``+threshold=N`` (default 16).
+match at prefix and range edges, the rule-file parser, the ten-rule case (all three methods at width
+10, with five keys whose results were worked out by hand, and the equation 5 gains and key described
+above), refusals of layouts the engine cannot hold, a layout placed at an offset, and an empty set. It
+then builds ACL-style and firewall-style sets with each method, and once more with equation 5 with no
+replication threshold and an unbounded spill (``gain, lifted`` below) to show the chains its key gives.
+It prints the statistics, the chosen positions and a summary table, and ends with
+``TEST PASSED tb_builder``. The seed comes from ``+seed=N`` and the replication threshold from
+``+threshold=N`` (default 16).
 
 A single tenant cannot hold the largest set in 4,096 rows, because its rules alone fill every slot,
 so that set is built against 8,192 rows as a sizing study. These builds must fit:
 
-- ACL-style with information gain at every size.
+- ACL-style with replica gain at every size.
 - ACL-style with MSB at every size in V4, and at 1K in V6.
-- Firewall-style at 1K (both methods in V4, information gain in V6) and at 8K with information gain in
+- Firewall-style at 1K (MSB and replica gain in V4, replica gain in V6) and at 8K with replica gain in
   V4.
 
-The other builds are reported and may be refused for capacity, but a self-check error always fails the
-test.
+The equation 5 builds are capacity studies at every size. Every other build is reported and may be
+refused for capacity, but a self-check error always fails the test. The lifted builds are checked with
+500 random keys only, because every key searches the whole spill.
+
+In the tables below, Sub-table is the largest sub-table in rules before overflow goes to the spill,
+Largest and Mean are chain lengths in rows, and Left is ``rows_left``.
 
 Results at seed 1 (V4, 8 slots per row, threshold 16):
 
-============  =====  ======  =====  ========  =======  ====  =====  ====  ==========
-Set           Width  Method  Spill  Replicas  Largest  Mean  Rows   Fill  Result
-============  =====  ======  =====  ========  =======  ====  =====  ====  ==========
-ACL 1K        10     MSB     0      0         4        2.38  157    0.82  fits
-ACL 1K        10     gain    2      395       1        1.00  167    0.99  fits
-FW 1K         10     MSB     28     125       4        1.89  139    0.93  fits
-FW 1K         10     gain    16     1,493     3        1.10  285    0.94  fits
-ACL 8K        12     MSB     0      2,937     4        1.26  1,464  0.91  fits
-ACL 8K        12     gain    0      2,209     2        1.02  1,350  0.95  fits
-FW 8K         12     MSB     --     --        --       --    --     --    overflow
-FW 8K         12     gain    52     7,421     4        1.37  2,069  0.90  fits
-ACL 32K       14     MSB     0      11,943    4        1.28  5,880  0.92  8,192 rows
-ACL 32K       14     gain    0      9,239     3        1.03  5,445  0.96  8,192 rows
-FW 32K        14     MSB     --     --        --       --    --     --    1,265 to spill
-FW 32K        14     gain    --     --        --       --    --     --    760 to spill
-============  =====  ======  =====  ========  =======  ====  =====  ====  ==========
+=======  =====  ============  ======  ========  =========  =======  ====  ======  ====  =======  ===============
+Set      Width  Method        Spill   Replicas  Sub-table  Largest  Mean  Rows    Fill  Left     Result
+=======  =====  ============  ======  ========  =========  =======  ====  ======  ====  =======  ===============
+ACL 1K   10     MSB           0       0         28         4        2.38  157     0.82  3,939    fits
+ACL 1K   10     gain          --      --        --         --       --    --      --    --       108 to spill
+ACL 1K   10     replica       2       395       8          1        1.00  167     0.99  3,929    fits
+ACL 1K   10     gain, lifted  0       3,348     20         3        1.16  375     0.94  3,721    fits
+FW 1K    10     MSB           28      125       39         4        1.89  139     0.93  3,957    fits
+FW 1K    10     gain          --      --        --         --       --    --      --    --       647 to spill
+FW 1K    10     replica       16      1,493     17         3        1.10  285     0.94  3,811    fits
+FW 1K    10     gain, lifted  149     15,459    82         4        3.00  883     0.86  3,213    fits
+ACL 8K   12     MSB           0       2,937     25         4        1.26  1,464   0.91  2,632    fits
+ACL 8K   12     gain          --      --        --         --       --    --      --    --       979 to spill
+ACL 8K   12     replica       0       2,209     16         2        1.02  1,350   0.95  2,746    fits
+ACL 8K   12     gain, lifted  21      60,354    39         4        2.52  8,430   0.85  -4,334   too many rows
+FW 8K    12     MSB           --      --        --         --       --    --      --    --       overflow
+FW 8K    12     gain          --      --        --         --       --    --      --    --       4,877 to spill
+FW 8K    12     replica       52      7,421     44         4        1.37  2,069   0.90  2,027    fits
+FW 8K    12     gain, lifted  3,140   109,534   196        4        3.90  8,503   0.91  -4,407   too many rows
+ACL 32K  14     MSB           0       11,943    29         4        1.28  5,880   0.91  2,312    fits
+ACL 32K  14     gain          --      --        --         --       --    --      --    --       3,981 to spill
+ACL 32K  14     replica       0       9,239     19         3        1.03  5,445   0.96  2,747    fits
+ACL 32K  14     gain, lifted  931     387,350   65         4        3.73  49,895  0.86  -41,703  too many rows
+FW 32K   14     MSB           --      --        --         --       --    --      --    --       1,265 to spill
+FW 32K   14     gain          --      --        --         --       --    --      --    --       19,702 to spill
+FW 32K   14     replica       --      --        --         --       --    --      --    --       760 to spill
+FW 32K   14     gain, lifted  16,140  452,396   322        4        3.99  34,472  0.91  -26,280  too many rows
+=======  =====  ============  ======  ========  =========  =======  ====  ======  ====  =======  ===============
 
-Results at seed 1 (V6, 4 slots per row, threshold 16):
+Results at seed 2 (V6, 4 slots per row, threshold 16):
 
-============  =====  ======  =====  ========  =======  ====  =====  ====  ==========
-Set           Width  Method  Spill  Replicas  Largest  Mean  Rows   Fill  Result
-============  =====  ======  =====  ========  =======  ====  =====  ====  ==========
-ACL 1K        11     MSB     0      294       4        1.64  366    0.89  fits
-ACL 1K        11     gain    8      203       2        1.00  281    1.00  fits
-FW 1K         11     MSB     --     --        --       --    --     --    overflow
-FW 1K         11     gain    25     1,260     3        1.38  556    0.92  fits
-ACL 8K        13     MSB     12     14,190    4        1.49  5,099  0.92  too many rows
-ACL 8K        13     gain    10     2,432     3        1.04  2,601  0.98  fits
-FW 8K         13     MSB     --     --        --       --    --     --    overflow
-FW 8K         13     gain    39     6,225     4        1.95  4,051  0.86  too many rows
-ACL 16K       14     MSB     37     13,055    4        1.56  7,528  0.92  8,192 rows
-ACL 16K       14     gain    17     5,293     4        1.05  5,328  0.98  8,192 rows
-FW 16K        14     MSB     --     --        --       --    --     --    overflow
-FW 16K        14     gain    --     --        --       --    --     --    overflow
-============  =====  ======  =====  ========  =======  ====  =====  ====  ==========
+=======  =====  ============  =====  ========  =========  =======  ====  ======  ====  =======  ==============
+Set      Width  Method        Spill  Replicas  Sub-table  Largest  Mean  Rows    Fill  Left     Result
+=======  =====  ============  =====  ========  =========  =======  ====  ======  ====  =======  ==============
+ACL 1K   11     MSB           0      903       15         4        1.43  466     0.93  3,630    fits
+ACL 1K   11     gain          --     --        --         --       --    --      --    --       129 to spill
+ACL 1K   11     replica       0      657       6          2        1.01  355     1.00  3,741    fits
+ACL 1K   11     gain, lifted  4      3,875     20         4        1.39  775     0.92  3,321    fits
+FW 1K    11     MSB           --     --        --         --       --    --      --    --       overflow
+FW 1K    11     gain          --     --        --         --       --    --      --    --       633 to spill
+FW 1K    11     replica       31     1,553     13         4        1.46  639     0.92  3,457    fits
+FW 1K    11     gain, lifted  295    10,493    61         4        3.66  1,083   0.91  3,013    fits
+ACL 8K   13     MSB           8      6,706     19         4        1.56  3,834   0.91  262      fits
+ACL 8K   13     gain          --     --        --         --       --    --      --    --       966 to spill
+ACL 8K   13     replica       7      2,662     10         3        1.04  2,631   0.98  1,465    fits
+ACL 8K   13     gain, lifted  104    54,306    28         4        2.32  11,832  0.88  -7,736   too many rows
+FW 8K    13     MSB           --     --        --         --       --    --      --    --       overflow
+FW 8K    13     gain          --     --        --         --       --    --      --    --       4,939 to spill
+FW 8K    13     replica       64     6,092     30         4        1.79  3,845   0.87  251      fits
+FW 8K    13     gain, lifted  3,524  89,155    122        4        3.84  9,744   0.90  -5,648   too many rows
+ACL 16K  14     MSB           35     29,190    24         4        1.53  10,400  0.92  -2,208   too many rows
+ACL 16K  14     gain          --     --        --         --       --    --      --    --       1,981 to spill
+ACL 16K  14     replica       25     5,301     11         3        1.05  5,281   0.98  2,911    fits
+ACL 16K  14     gain, lifted  678    165,481   42         4        3.10  30,550  0.88  -22,358  too many rows
+FW 16K   14     MSB           --     --        --         --       --    --      --    --       overflow
+FW 16K   14     gain          --     --        --         --       --    --      --    --       9,936 to spill
+FW 16K   14     replica       --     --        --         --       --    --      --    --       overflow
+FW 16K   14     gain, lifted  8,317  205,549   226        4        3.83  19,705  0.90  -11,513  too many rows
+=======  =====  ============  =====  ========  =========  =======  ====  ======  ====  =======  ==============
 
-Information gain gives shorter chains and fewer rows than MSB on every set, because the generated
-prefixes cluster in sites whose top bits MSB cannot split. An ACL-style V4 set of about 23K rules fits
-one tenant in 4,096 rows at width 14. Firewall-style sets replicate far more, so at 32K (V4) and 16K
-(V6) no layout exists with four-row chains and 64 spill entries.
+Replica gain gives shorter chains than MSB on every set, and fewer rows from 8K rules up, because the
+generated prefixes cluster in sites whose top bits MSB cannot split. An ACL-style V4 set of about 23K
+rules fits one tenant in 4,096 rows at width 14. Firewall-style sets replicate far more, so at 32K (V4)
+and 16K (V6) no layout exists with four-row chains and 64 spill entries.
 
-The whole test takes about 15 s (V4) and 7 s (V6) in the simulator and about 24 s and 44 s in
-Verilator, not counting the build.
+The equation 5 key is refused on every generated set. With the limits lifted it still spreads the
+rules unevenly, with sub-tables of up to 322 rules against the 32 slots of a four-row chain (V4
+firewall 32K) and 2.5 to 9 times the rows of replica gain from 8K rules up. Only on the 1K sets do its
+layouts fit the rows.
 
+The whole test takes 40 to 95 s per variant in the simulator and in Verilator, not counting the
+Verilator build.
+
+
+Isolation tests
+---------------
+
+The top-level tests of ``dv/tb/tb_tests_isolation.svh`` check the transit headroom and the reorder
+capacity against `Admission` and `Residence and reorder slots` of the interface specification. Their
+key senders honour xoff with the stated stop window of one cycle, and a port monitor fails any key that
+an honouring sender starts against ``key_xoff``. Each fairness test runs 100,000 cycles at equal
+weights, requires every tenant other than the flooder to reach 95% of its pass share from the ``PASS``
+counters, and prints the peak reorder occupancy per source (keys taken minus results delivered), which
+it checks against the specification's bound P plus the four keys of the slice and output stage.
+
+- ``top_fairness_flood_shared_v4_s63``: the four-pass flooder shares source 0 with three tenants.
+- ``top_fairness_all_one_source_v4_s101``: all 16 tenants on source 0, the flooder at ``LIMIT`` 28.
+- ``top_fairness_flood_two_sources_v4_s102`` (and ``_v6_s108``), ``top_fairness_flood_four_sources_v4_s103``:
+  the flooder sends on two and on four sources beside neighbours on each. On four sources the peak is
+  compared with ``ROB_SLOTS``, because the bound passes 2,048 for such a tenant.
+- ``top_fairness_limit_cut_v4_s104`` and ``top_fairness_reserve_raise_v4_s105``: the flooder's limit is
+  cut from 24 to 4, and a reserve raised from 4 to 16, in mid-flood.
+- ``top_minimum_tenant_served_v4_s107`` (and ``_v6_s109``): a tenant at ``LIMIT`` and ``RESERVE`` 4 is
+  served while the other tenants keep the shared pool empty, and its source never stalls.
+- ``top_weight_one_flooder_v4_s106``: a flooder of weight 1 among tenants of weight 8 on one source. The
+  figures are printed and the results checked, but the share is not a target.
+
+The unit tests ``key_buffer_headroom_*`` drive the ingress and key buffer with a model of the admission
+rules that predicts headroom use, conversion, xoff and the three-cycle delay of budget cuts, and
+``result_rob_deep_*`` run the reorder buffer at 2,048 slots with wrap-around, full sources and all
+four sources at once.
+
+Formal proofs
+-------------
+
+The pass scheduler, the reorder buffer and the key-buffer lists are proved with SymbiYosys on Yosys
+and its SystemVerilog front end. Each unit has a harness in ``formal/`` that drives it from free
+inputs, limits those inputs to what the neighbouring units do (a scheduler that grants only from a
+nonempty list, a pipeline that completes only keys in flight, requests held until they are taken),
+and compares the unit with a shadow model of its own. The front end takes immediate assertions only,
+so the harness states each property as one. The same properties run as concurrent assertions in the
+unit's bound checker in every simulation.
+
+The proofs run at the proof size of the package (``PAC_SMALL``). Tenants and sources keep their full
+counts of 16 and 4. The key buffer has 16 entries and 2 headroom entries per source, which leaves 8
+for reserves and the shared pool, and a tenant resets to a reserve of 0 because 16 reserves of 4 do
+not fit. Each source has 4 reorder slots, held in flops.
+
+``make formal`` runs every task and fails on a failed, undecided or timed-out task, and on a task
+that left no status. Each task has a time-out of 15 minutes, counted from the moment it is queued,
+and ``FORMAL_JOBS`` (the number of
+cores, at most 4) bounds the processes of the whole run. The summary, one line per task, goes to
+``build/formal/summary.txt``.
+
+Unbounded proofs use k-induction, with invariants that tie the state of the design to the shadow
+model. Sums over tenants are hard for the solver when one term changes, so the scheduler harness
+builds them as trees, and a separate task proves that each node follows its two children from one
+cycle to the next. The bound task assumes these step lemmas, and the invariants of the lemma task,
+only after those tasks have proved them under the same input rules.
+
+=============  ===========================================================  ======================  =======
+Unit           Property                                                     Result                  Time
+=============  ===========================================================  ======================  =======
+Scheduler      grant rules, update slot spacing, fence and flip counts      unbounded, k = 2        33 s
+Scheduler      credit, weight and pointer invariants                        unbounded, k = 2        35 s
+Scheduler      step lemmas of the credit and weight sums                    unbounded, k = 1        43 s
+Scheduler      service bound S + 15 + U, weights 1 to 3                     unbounded, k = 1        67 s
+Scheduler      covers: refill, flip, fence, gap, window with update slot    reached within 10       47 s
+Reorder buf.   order per source, none lost or duplicated, exact full flag   bounded, 9 cycles       119 s
+Reorder buf.   oldest ready result leaves within Sources + 3 cycles         bounded, 9 cycles       107 s
+Reorder buf.   covers: all slots taken, slot reused, stage full, wait       reached within 12       54 s
+Key buffer     free entry allocated, oldest entry popped, exact flags,      bounded, 5 cycles       51 s
+               free count and empty flags against the shadow
+Key buffer     covers: free list, refill pop, recirculate and pop           reached within 12       44 s
+=============  ===========================================================  ======================  =======
+
+Every task runs on the yices solver through yosys-smtbmc. The times are wall-clock times of one
+``make formal`` run with 4 jobs on a shared 8-core machine under heavy load, and the whole run took
+2 minutes.
+
+The scheduler bound is proved for weights from 1 to 3. The step lemmas hold for every weight, but
+the bound task for weights up to 255 did not finish within the time-out. Fences and flips are held
+off in the bound tasks. Eligibility already comes from free inputs, so a pending flip only removes
+first passes that the inputs can remove anyway.
+
+The reorder buffer and the key-buffer lists are proved to a bound only. Both harnesses carry the
+invariants for k-induction (the slot and stage contents of the reorder buffer, the ranks, next
+pointers, heads, second entries and tails of the key-buffer lists), but the induction did not close
+within the time-out for the reorder buffer with its output stage, nor for the lists at 16 entries or
+at 8. The bounded runs leave these invariants out. Within 5 cycles the key buffer hands out no
+entry from the free list, because entries are first taken in order after reset, so the reuse of
+freed entries is covered only in simulation. The progress proof of the reorder buffer fills the
+results with their source only, because the unit never reads the other fields, and the order proof
+checks the full result.
+
+The admission rules of the key buffer (headroom per source, limits, backed reserves, conversion
+before new admission) are not proved formally. The list harness takes the admission flags of the key
+buffer as given, and the key-buffer checker checks the rules in simulation.
+
+Coverage
+--------
+
+The simulator counts no line or branch coverage, so we measure it in Verilator. ``make coverage``
+builds every testbench of its test set with ``--coverage-line --coverage-user``, runs the tests, merges
+the data of each variant with ``verilator_coverage`` and reports each unit and the total. It fails when
+line or branch coverage of either variant is below 90%, when a cover point of the plan below is not
+hit in either variant, when a build or run fails and when a run leaves no coverage data. The report,
+the merged data and sources annotated with their counts are written to ``build/coverage``.
+
+What is counted
+~~~~~~~~~~~~~~~
+
+Verilator 5.052 writes two kinds of code points under ``--coverage-line``, and we count each kind on
+its own.
+
+- Line points: one for each straight run of statements in a procedural block, one for each case item
+  (the default included) and one for each arm of an ``if`` that has an ``else``.
+- Branch points: two for each ``if`` without an ``else`` (taken and not taken) and two for each ``?:``,
+  one per arm, in procedural code and in continuous assignments alike.
+
+Together they count every arm of every decision. A continuous assignment without ``?:`` carries no
+point, so ``pac_top`` does not appear. A point counts once for each source location, whichever
+testbench and whichever parameter set reached it, and it is covered when any run of the variant
+reaches it. Verilator 5.052 gives the functions of ``pac_pkg`` no points.
+
+The testbench, the bound checkers and the memory macro models are left out. Their files are turned
+off at build time, and every exclusion is listed with its reason in ``dv/coverage/exclusions.txt``.
+There are no exclusions inside the RTL.
+
+Test set
+~~~~~~~~
+
+The coverage set is ``dv/coverage/tests.txt``. It holds every test of the top-level testbench in the
+test list that is not a known failure (84 runs with the unit tests below), and the tests of the unit
+testbenches of the register block, the key buffer and the reorder buffer, which reach error paths and
+random start states directly. The other unit testbenches are left out to save their builds. Before the
+rework of the key buffer, ingress, reorder buffer and register block, the top-level tests alone reached
+every point of the units those testbenches cover (``make coverage`` with ``COV_TESTS`` listing the
+top-level tests).
+
+The builds take most of the time. A coverage build of ``tb_top`` takes about 15 minutes of processor
+time, while a test runs in 2 to 40 s. From scratch, with 6 jobs on the 8-core machine shared with
+other jobs, the target took 811 s and 3,532 s of processor time, which puts it at about 8 to 10
+minutes on an idle machine. Verilator skips the build of a testbench whose sources have not changed,
+so a second run takes little more than the tests.
+
+Results
+~~~~~~~
+
+The figures below are from ``make coverage`` on the design as it stood when the target was built,
+in counts of points covered out of points present. Line coverage is 100.0% in both variants, and branch
+coverage is 100.0% in V4 and 99.8% in V6. ``top_hitless_saturated_v4_s83`` and
+``top_hitless_saturated_v6_s91`` failed in that run, in the simulator as well. They are known failures
+now, the coverage set leaves them out, and the figures do not include their data.
+
+=====================  =======  =========  =======  =========
+Unit                   V4 line  V4 branch  V6 line  V6 branch
+=====================  =======  =========  =======  =========
+``pac_bucket_match``   30/30    48/48      30/30    48/48
+``pac_counters``       9/9      14/14      9/9      14/14
+``pac_index_stage``    6/6      12/12      6/6      12/12
+``pac_ingress``        4/4      0/0        4/4      0/0
+``pac_key_buffer``     70/70    86/86      70/70    86/86
+``pac_key_select``     9/9      12/12      9/9      12/12
+``pac_pass_sched``     25/25    34/34      25/25    34/34
+``pac_ram_1r1w``       4/4      2/2        4/4      2/2
+``pac_ram_sp``         4/4      2/2        4/4      2/2
+``pac_regs``           93/93    72/72      93/93    71/72
+``pac_reset_sync``     1/1      2/2        1/1      2/2
+``pac_result_rob``     39/39    50/50      39/39    50/50
+``pac_rr_arbiter``     2/2      4/4        2/2      4/4
+``pac_rule_match``     5/5      2/2        5/5      2/2
+``pac_skid_buffer``    7/7      10/10      7/7      10/10
+``pac_spill_table``    38/38    38/38      38/38    38/38
+``pac_update_engine``  35/35    48/48      35/35    48/48
+Total                  381/381  436/436    381/381  435/436
+=====================  =======  =========  =======  =========
+
+The one point missed in V6 cannot be reached. It is the branch of the ``SELECT`` write check in
+``pac_regs`` that refuses a position with spare bits set, and V6 positions have no spare bits.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the test plan are cover properties. Those seen at the ports of ``pac_top`` are in
+``tb_coverage``, bound into the top-level testbench. Those that need signals inside the engine are in
+``dv/coverage/pac_cover_points.sv``, bound to the units from outside and built only for coverage. The
+list the target checks, with the plan item of each point, is ``dv/coverage/cover_points.txt``. A point
+must be hit in both variants.
+
+======================================================  ======  =====================  ===================================================================
+Plan item                                               Points  Names                  Tests that hit them (seeds V4, V6)
+======================================================  ======  =====================  ===================================================================
+Chains of one to four rows for each tenant              64      ``chain_*``            ``top_throughput_backlogged`` (61, 70)
+Spill and bucket hits of equal priority, either winner  2       ``tie_*_wins``         ``top_spill_tie`` (7, 22)
+Two spill hits of equal priority                        1       ``tie_spill_entries``  ``top_slot_load_spill_ties`` (121, 122)
+Every result status (HIT, MISS, DISABLED, ERROR)        4       ``status_*``           ``top_lookup_error`` (13, 28)
+Every update command                                    6       ``command_*``          ``top_mask_change`` (41, 42) and ``top_slot_load_spill_ties``
+Every error status bit                                  7       ``error_*``            ``top_update_malformed`` (9, 24) and ``top_lookup_error``
+Flow-off raised, and a key taken in flow-off            2       ``xoff_*``             ``top_chain_last_slot`` (5, 20)
+Headroom key admitted, headroom of a source used up     2       ``headroom_*``         ``top_chain_last_slot`` (5, 20)
+Every reorder slot of a source taken, each source       4       ``rob_full_*``         ``top_mixed_chains_order`` (68, 71)
+Fence and flip while the tenant has keys in the buffer  2       ``*_in_traffic``       ``top_register_errors`` (10, 25) and ``top_reset_traffic`` (11, 26)
+Reset during a transfer on each port                    5       ``reset_*``            ``top_reset_each_port`` (88, 92)
+======================================================  ======  =====================  ===================================================================
+
+Every point was hit in both variants in the run above. ``SLOT_WRITE`` and a tie between two spill
+entries in V6 were hit by no test of the list, so ``top_slot_load_spill_ties`` was added. It writes
+its rows by ``SLOT_WRITE`` alone and places two spill copies of every other bucket rule with the rule's
+priority, one index below it and one above. The points count these events:
+
+- A chain point is a first pass that leaves the index stage with a valid, well-formed entry of the
+  given length.
+- A command point is an update slot that retires with the command (``EPOCH_FLIP`` and ``FENCE`` when
+  the scheduler takes them).
+- An error point is a pulse of the error bit from the update engine, and ``LOOKUP`` is an ERROR result
+  leaving the pipeline.
+- A reset point is a reset asserted while its port has a transfer under way. A register access is
+  under way from its first handshake or offer until its response is taken, and an update command
+  from its first beat to its last.
