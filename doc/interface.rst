@@ -164,7 +164,7 @@ A key carries the tenant, the 5-tuple and a 16-bit tag that is returned in the r
 Admission
 ~~~~~~~~~
 
-Each source has a two-entry register slice, so ``key_tready`` depends only on the slice. The key at the head of a slice is admissible when its source has a free reorder slot and either its tenant has buffer budget or the source has a free headroom entry. At most one key is admitted per cycle, chosen by round robin among the sources whose head is admissible. Order between sources is free.
+Each source has a two-entry register slice, so ``key_tready`` depends only on the slice. The key at the head of a slice is admissible when its source has a free reorder slot and the rules below let it become an ordinary key or a headroom key. At most one key is admitted per cycle, chosen by round robin among the sources whose head is admissible. Order between sources is free.
 
 Of the 128 key buffer entries, 12 are headroom entries, three per source. The other 116 are divided into the tenants' reserves and a shared pool. Each tenant t has three settings in its ``BUFFER`` register: ``LIMIT`` (4 to 28, default 24), ``RESERVE`` (4 to ``LIMIT``, default 4) and ``XOFF_LEVEL`` (below both, default 3). The reserves sum to at most 116.
 

@@ -10,7 +10,7 @@ Potomac-ACL is a 16-tenant 5-tuple ACL classification engine for a 200 Gb/s mult
                |                |        ^                                    |
                |                |        +-------- spill table (64) <---------+
                v                v
-          reorder buffers (128 slots per source) --> result
+          reorder buffers (2,048 slots per source) --> result
 
  update --> update engine --> update slots in the pipeline
  AXI4-Lite --> registers, counters, interrupt
@@ -18,10 +18,10 @@ Potomac-ACL is a 16-tenant 5-tuple ACL classification engine for a 200 Gb/s mult
 
 ## Features
 
-- Four AXI4-Stream key sources, a shared 128-entry key buffer with per-tenant reserve, limit and xoff, and one key admitted per cycle.
+- Four AXI4-Stream key sources, a shared 128-entry key buffer with per-tenant reserve, limit and xoff, three headroom entries per source for keys still in transit when xoff rises, and one key admitted per cycle.
 - Interleaved weighted deficit round robin over the 16 tenants, charged per bucket pass, with a bounded share of update slots.
 - Per-tenant key selection of 16 address bits in two epochs, a 64K-entry index partitioned by aligned regions, chains of one to four 8-slot buckets (4 slots in V6), and a 64-entry spill table merged by priority.
-- Per-source reorder buffers, so chained keys still leave in arrival order.
+- Per-source reorder buffers of 2,048 slots (parameter `ROB_SLOTS`) in register-file macros, so chained keys still leave in arrival order and a flooding tenant takes no pass share from the tenants on its source.
 - Update commands over a 256-bit AXI4-Stream port: row, slot, index and spill writes, per-tenant fences and epoch flips, with every command checked before it writes anything.
 - AXI4-Lite registers with per-tenant 48-bit pass, hit, miss, backpressure and update-slot counters, and a C header in `sw/pac_regs.h`.
 
@@ -33,15 +33,21 @@ The interface is specified in `doc/interface.rst` and the design in `doc/design.
 |---|---|
 | `rtl/` | RTL, file lists `pac_v4.f` and `pac_v6.f`, macro simulation models, bound checkers, lint waivers |
 | `dv/` | Unit testbenches, the top-level testbench, test lists and cases, planted faults |
-| `formal/` | Proof harnesses |
+| `formal/` | Proof harnesses and the `formal` target |
 | `model/` | Protocol models |
-| `syn/` | Timing constraints |
+| `syn/` | Timing constraints, layout configuration and the layout report check |
 | `sw/` | Register header |
 | `tools/` | Commands and versions of the simulator, synthesis and the other tools, see `tools/README.rst` |
 
 ## Running
 
-`make lint test elab` is the test command. `.ci/run` installs what it needs and runs `make lint elab mutants test`, where `mutants` applies the planted faults of `dv/mutants/mutants.tsv` to copies of the RTL. `make synth` (full-size synthesis at the slow corner) and `make model` (protocol models) run outside CI.
+`make lint test elab` is the test command. `.ci/run` installs what it needs and runs `make lint elab formal mutants test coverage`:
+
+- `formal` proves the scheduler bound, reorder-buffer order and progress, and the key-buffer lists with SymbiYosys at the proof size (`formal/`).
+- `mutants` applies the planted faults of `dv/mutants/mutants.tsv`, which are deliberate test bugs, to copies of the RTL and runs the test named for each.
+- `coverage` measures line and branch coverage of the RTL in Verilator and checks the cover points of the test plan.
+
+`make synth` (full-size synthesis at the slow corner), `make pnr` (layout of the reduced sizes, unit by unit) and `make model` (protocol models) run outside CI.
 
 ## Measured results
 
@@ -49,13 +55,18 @@ Every figure below was measured by the target named beside it on the current sou
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Idle single-pass latency, key handshake to result valid | at most 20 cycles | 16 cycles (V4 and V6) | `make test`, `top_latency_v4_s4` |
-| Bucket passes per cycle, 16 tenants backlogged with one- to four-row chains | at least 0.97 | 0.9968 (V4), 0.9971 (V6) | `make test`, `top_throughput_backlogged_v4_s61`, `_v6_s70` |
+| Idle single-pass latency, key handshake to result valid | at most 20 cycles | 17 cycles (V4 and V6) | `make test`, `top_latency_v4_s4`, `_v6_s19` |
+| Bucket passes per cycle, 16 tenants backlogged with one- to four-row chains | at least 0.97 | 0.9970 (V4 and V6) | `make test`, `top_throughput_backlogged_v4_s61`, `_v6_s70` |
 | Lowest pass share of another tenant, four-pass flooder alone on its source, 100,000 cycles | at least 0.95 | 1.000 | `make test`, `top_fairness_flood_alone_v4_s62` |
-| The same with the flooder sharing its source with three tenants | at least 0.95 | 0.442, missed | `make test`, `top_fairness_flood_shared_v4_s63` |
-| Cycles per rule insert under saturated traffic, builder-placed ACL rules | at most 64 | 25.6 (V4), 20.6 (V6) | `make test`, `top_insert_rate_v4_s81`, `_v6_s90` |
-| The same for firewall-style rules | at most 64 | 29.4 | `make test`, `top_insert_rate_firewall_v4_s82` |
-| Passes per cycle, all tenants on one source, one key in six with four passes | at least 0.97 | 0.9934 | `make test`, `top_single_source_chains_v4_s67` |
-| Full-size V4 synthesis at the slow corner, 450 MHz | no negative slack | 158,427 cells, met by 108 ps with the layout estimate, worst path before repair -195 ps | `make synth` |
+| The same with the flooder sharing its source with three tenants | at least 0.95 | 1.000 | `make test`, `top_fairness_flood_shared_v4_s63` |
+| The same with all 16 tenants on one source, flooder at limit 28 | at least 0.95 | 1.000, peak 1,601 results waiting on the source | `make test`, `top_fairness_all_one_source_v4_s101` |
+| The same with the flooder sending on two and on four sources | at least 0.95 | 1.000 and 1.000 | `make test`, `top_fairness_flood_two_sources_v4_s102`, `top_fairness_flood_four_sources_v4_s103` |
+| The same with the flooder's limit cut, and a reserve raised, in mid-flood | at least 0.95 | 1.002 and 1.000 | `make test`, `top_fairness_limit_cut_v4_s104`, `top_fairness_reserve_raise_v4_s105` |
+| Cycles per rule insert under saturated traffic, builder-placed ACL rules | at most 64 | 18.2 (V4), 22.0 (V6) | `make test`, `top_insert_rate_v4_s81`, `_v6_s90` |
+| The same for firewall-style rules | at most 64 | 29.6 | `make test`, `top_insert_rate_firewall_v4_s82` |
+| Passes per cycle, all tenants on one source, one key in six with four passes | at least 0.97 | 0.9960 | `make test`, `top_single_source_chains_v4_s67` |
+| Line and branch coverage of the RTL | at least 90% each | 100.0% and 100.0% (V4), 100.0% and 99.8% (V6) | `make coverage` |
+| Full-size V4 synthesis at the slow corner, 450 MHz | no negative slack | 205,570 cells, met by 17 ps with the layout estimate, worst path before repair -120 ps in the key buffer, missed | `make synth` |
+| Layout at reduced sizes, WC and BC corners, 450 MHz | routed, no DRC, no negative slack, equal to RTL | met by the 12 unit layouts run (6 units, V4 and V6), worst setup +115.9 ps, worst hold +11.5 ps | `make pnr` |
 
-Layout (`make pnr`), coverage and formal proofs are not built yet, see `doc/known_issues.rst`.
+The layout of the key buffer, ingress, reorder buffer, register block and counters, and the full list of open items, are in `doc/known_issues.rst`.
