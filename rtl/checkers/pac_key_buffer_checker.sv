@@ -496,8 +496,8 @@ module pac_key_buffer_checker
       $error(
           "tenant %0d conversion %b, expected %b",
           tenant,
-          convert_q[tenant],
-          convert_expected[tenant]
+          $sampled(convert_q[tenant]),
+          $sampled(convert_expected[tenant])
       );
 
     a_convert_source_held :
