@@ -12,6 +12,7 @@ Missed targets and limits
 -------------------------
 
 - Timing of the key buffer: full-size V4 synthesis (``make synth``) misses 450 MHz in 31 endpoints of the key buffer, worst -120 ps, all on the release path from a completing pass (``bm_complete_rb0``) through the headroom bit of the released entry, the ordinary count and the shared pool into ``key_xoff``, the conversion flags and the admission flags. xoff must follow the same next state as admission, so the release reaches it in one cycle. Several restructurings of that logic in RTL did not close it. Carrying the headroom bit of a key with its pass, so that the completion delivers it without a read of the entry, is the fix we expect to work. Every other unit meets the clock before layout repair.
+- ``pac_key_buffer.sv`` holds about 650 lines of logic, past the house limit of about 600 for one file. Its budget, headroom and conversion accounting is the part to move into a unit of its own.
 - Capacity: one tenant of 32K V4 rules (16K V6) cannot be placed in 4,096 bucket rows, because replicas, part-filled rows and the free-row reserve also take slots. About 22K to 24K ACL-style V4 rules fit at index width 14, and firewall-style sets of 32K overflow the 64 spill entries. The bucket memory holds 32,768 rule slots (16,384 in V6) as specified.
 - Update slots come at most once every 7 cycles whatever ``UPDATE_GAP`` says, because the update engine holds a command until its slot has passed the bucket stage.
 - Of the insert-rate tests only ``top_insert_rate_v6_s90`` places its base set with chains longer than one row (up to three rows, 1.18 on average), so in V4 inserts into longer chains are measured only by their cost per change in ``top_hitless_saturated_v4_s83``, not by a rate.
