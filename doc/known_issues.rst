@@ -6,7 +6,7 @@ Each entry has one line and its reason. Failing tests are also listed in ``dv/te
 Failing tests
 -------------
 
-- ``top_hitless_saturated_v4_s83`` and ``top_hitless_saturated_v6_s91``: tenant 0, of weight 1 with chains of three rows, gets 88 (V6 87) HIT results while the inserts and removals run, below the test's own floor of 100 that makes sure the swapped tenants carry traffic. Every result matches the model. The floor was met before the headroom rework. We believe the change window is shorter because fences complete sooner, but this is not analysed.
+- ``top_hitless_saturated_v4_s83`` and ``top_hitless_saturated_v6_s91``: tenant 0, of weight 1 among tenants of weight 2 to 4, gets 88 (V6 87) HIT results while the inserts and removals run, below the test's own floor of 100 that makes sure the swapped tenants carry traffic. Every result matches the model. The same testbench passes on the RTL with 128 reorder slots per source, where a full reorder buffer stalled the source and held the other tenants back. With 2,048 slots tenant 0 gets only its weighted share, so the floor, not the engine, is the likely fault. The test's weights have not been changed yet.
 
 Missed targets and limits
 -------------------------
