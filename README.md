@@ -32,7 +32,7 @@ The interface is specified in `doc/interface.rst` and the design in `doc/design.
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL, file lists `pac_v4.f` and `pac_v6.f`, macro simulation models, bound checkers, lint waivers |
-| `dv/` | Unit testbenches, the top-level testbench, test lists and cases, planted faults |
+| `dv/` | Unit testbenches, the top-level testbench, test lists and cases, planted faults, the coverage set and cover points |
 | `formal/` | Proof harnesses and the `formal` target |
 | `model/` | Protocol models |
 | `syn/` | Timing constraints, layout configuration and the layout report check |
