@@ -14,7 +14,7 @@ KNOWN_FAILING=${KNOWN_FAILING:-dv/tests/known_failing.txt}
 TEST_BUILD_DIR=${TEST_BUILD_DIR:-build/tests}
 TEST_JOBS=${TEST_JOBS:-2}
 TEST_TIMEOUT=${TEST_TIMEOUT:-600}
-BUILD_TIMEOUT=${BUILD_TIMEOUT:-1800}
+BUILD_TIMEOUT=${BUILD_TIMEOUT:-3600}
 SIM_ONLY=${SIM_ONLY:-0}
 
 # One job in its own folder: run its command, keep the log and exit code.
