@@ -313,7 +313,7 @@ module pac_result_rob_formal
     seq_t                     staged;  // and in the output stage
 
     assign read_register   = u_rob.g_storage[source].u_slot_ram.g_flops.read_data_q;
-    assign output_register = u_rob.g_storage[source].u_slot_ram.g_flops.g_output.output_q;
+    assign output_register = u_rob.g_storage[source].u_slot_ram.g_output.output_q;
     assign queued = seq_t'(first_valid && queue_first.source == SourceWidth'(source))
         + seq_t'(second_valid && queue_second.source == SourceWidth'(source));
     assign staged = queued

@@ -30,6 +30,8 @@ module pac_ram_1r1w #(
   localparam int Columns = (WIDTH + MacroWidth - 1) / MacroWidth;
   localparam int PaddedWidth = Columns * MacroWidth;
 
+  logic [WIDTH-1:0] stage_data;  // data one cycle after a read
+
   if (READ_LATENCY != 1 && READ_LATENCY != 2) begin : g_bad_latency
     $error("pac_ram_1r1w: READ_LATENCY %0d, expected 1 or 2", READ_LATENCY);
   end
@@ -52,17 +54,7 @@ module pac_ram_1r1w #(
       end
     end
 
-    if (READ_LATENCY == 2) begin : g_output
-      logic [WIDTH-1:0] output_q;
-
-      always_ff @(posedge clk) begin
-        output_q <= read_data_q;
-      end
-
-      assign read_data = output_q;
-    end else begin : g_direct
-      assign read_data = read_data_q;
-    end
+    assign stage_data = read_data_q;
 
   end else if (UseMacroRow) begin : g_macros
 
@@ -91,17 +83,7 @@ module pac_ram_1r1w #(
       );
     end
 
-    if (READ_LATENCY == 2) begin : g_output
-      logic [WIDTH-1:0] output_q;
-
-      always_ff @(posedge clk) begin
-        output_q <= read_data_padded[WIDTH-1:0];
-      end
-
-      assign read_data = output_q;
-    end else begin : g_direct
-      assign read_data = read_data_padded[WIDTH-1:0];
-    end
+    assign stage_data = read_data_padded[WIDTH-1:0];
 
   end else if (UseMacroRows) begin : g_macro_rows
 
@@ -151,11 +133,11 @@ module pac_ram_1r1w #(
       end
     end
 
-    // OUTPUT SELECT
-    // The row of the last read picks the macro output into a register. Macro
-    // outputs and the row both hold between reads, so the register does too.
+    // ROW SELECT
+    // The row of the last read picks the macro output, which the output
+    // register below takes. Macro outputs and the row both hold between reads,
+    // so the register does too.
     logic [RowWidth-1:0] read_row_q;
-    logic [   WIDTH-1:0] output_q;
 
     always_ff @(posedge clk) begin
       if (read_enable) begin
@@ -163,11 +145,7 @@ module pac_ram_1r1w #(
       end
     end
 
-    always_ff @(posedge clk) begin
-      output_q <= row_data[read_row_q][WIDTH-1:0];
-    end
-
-    assign read_data = output_q;
+    assign stage_data = row_data[read_row_q][WIDTH-1:0];
 
   end else begin : g_unsupported
 
@@ -178,6 +156,19 @@ module pac_ram_1r1w #(
         READ_LATENCY
     );
 
+  end
+
+  // OUTPUT REGISTER
+  if (READ_LATENCY == 2) begin : g_output
+    logic [WIDTH-1:0] output_q;
+
+    always_ff @(posedge clk) begin
+      output_q <= stage_data;
+    end
+
+    assign read_data = output_q;
+  end else begin : g_direct
+    assign read_data = stage_data;
   end
 
 endmodule
