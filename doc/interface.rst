@@ -192,7 +192,7 @@ A sender honours xoff when it starts no key of t in a cycle that follows a cycle
 Budget cuts
 ^^^^^^^^^^^
 
-A ``BUFFER`` write that lowers ``LIMIT`` or raises ``RESERVE`` cuts budgets. ``key_xoff`` follows the new values from the cycle after the write takes effect, and admission follows them three cycles (T) later, so that keys already on their way when xoff rose still find room. ``budget`` and ``shared_free`` for admissions and conversions are computed with ``LIMIT`` and ``RESERVE`` as they were three cycles earlier. A raised reserve is backed, because a raise is refused unless ``shared_free`` at the write exceeds the raise by four (see `Tenant registers`_).
+A ``BUFFER`` write that lowers ``LIMIT`` or raises ``RESERVE`` cuts budgets. ``key_xoff`` follows the new values from the cycle after the write takes effect, and admission follows them three cycles (T) later, so that keys already on their way when xoff rose still find room. ``budget`` and ``shared_free`` for admissions and conversions are computed with ``LIMIT`` and ``RESERVE`` as they were three cycles earlier. A raised reserve is backed, because a raise is refused unless ``shared_free`` at the write, less the headroom keys held then, exceeds the raise by four (see `Tenant registers`_).
 
 Residence and reorder slots
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -641,7 +641,7 @@ Tenant T has a block at 0x100 + 0x40 x T.
 Write rules, each refused with SLVERR:
 
 - ``CONFIG``: ``WEIGHT`` of 0, or ``ENABLE`` set while the active epoch set is not valid.
-- ``BUFFER``: ``LIMIT`` outside 4 to 28, ``RESERVE`` below 4 or above ``LIMIT``, ``XOFF_LEVEL`` not below both ``LIMIT`` and ``RESERVE``, a sum of all reserves above 116, a change of ``RESERVE`` while the tenant holds key buffer entries, or a raise of ``RESERVE`` larger than ``shared_free`` in the cycle of the write minus 4. The margin covers the keys admitted in the three cycles before admission sees the larger reserve, and one more for the cycle the count takes to reach the register block. Other fields of ``BUFFER`` may change while the tenant holds entries.
+- ``BUFFER``: ``LIMIT`` outside 4 to 28, ``RESERVE`` below 4 or above ``LIMIT``, ``XOFF_LEVEL`` not below both ``LIMIT`` and ``RESERVE``, a sum of all reserves above 116, a change of ``RESERVE`` while the tenant holds key buffer entries, or a raise of ``RESERVE`` larger than ``shared_free - H - 4`` in the cycle of the write, where H is the number of headroom keys held by all tenants. Until admission sees the larger reserve, shared entries can be taken by conversions of the H headroom keys and by at most one admission per cycle. The 4 covers the admissions of the three cycles before admission sees the larger reserve and one more for the cycle the counts take to reach the register block. A headroom key admitted in that time is one of these admissions. Other fields of ``BUFFER`` may change while the tenant holds entries.
 - Epoch set registers (``REGION`` and ``SELECT`` of one epoch): a write to the active set while the tenant is enabled or holds key buffer entries, or a write to the inactive set while a flip is pending.
 - ``REGION`` with ``VALID`` set: ``WIDTH`` outside 10 to 16, ``BASE`` not a multiple of ``1 << WIDTH``, a region reaching past ``INDEX_DEPTH``, or a region that overlaps any other valid set of any tenant, enabled or not, including the tenant's other set.
 - ``SELECT`` in V4: a position byte above 63.
