@@ -19,9 +19,8 @@ Missed targets and limits
 - A tenant that sends on several sources can hold three headroom keys on each, so the residence bound of the specification passes 2,048 reorder slots for such a tenant (2,168 at limit 28 on two sources), and a short stall of its source is not excluded. The fairness tests with the flooder on two and four sources reached full share with peaks of at most about 400 results per source.
 - The reserve-raise margin of 4 assumes one shared entry taken per cycle, but conversions of several tenants can take more in one cycle. After a reserve cut frees shared entries and three tenants convert at once, a raise accepted with 8 free entries can leave ``shared_free`` at -4 for a few cycles, during which a raised reserve is not fully backed. No more than 116 ordinary keys are ever held, which the key-buffer checker asserts. The unit tests count such cycles (up to 99 in ``key_buffer_v6_s5``) and do not fail on them.
 - The register block refuses a reserve sum above 116, but the raise margin already keeps raised reserves at or below 112, so only the unit testbench can reach that rule alone.
-- The formal proofs of the reorder buffer (order and progress) are bounded to 9 cycles and those of the key-buffer lists to 5 cycles, because k-induction did not close within the time-out. Within 5 cycles no freed key-buffer entry is reused.
+- The formal proofs of the key-buffer lists are bounded to 5 cycles, because k-induction did not close within the time-out. Within 5 cycles no freed key-buffer entry is reused.
 - The admission rules of the key buffer (headroom per source, limits, backed reserves, conversion before new admission) are checked only in simulation, not formally.
-- The formal scheduler bound covers weights 1 to 3 only, because the task for weights up to 255 did not finish within the time-out.
 - Verilator's line coverage counts procedural code and the arms of ``?:`` only, so logic written as plain continuous assignments is not measured by ``make coverage``. The cover points inside the engine are built only for coverage, so the simulator never evaluates them.
 
 Not built yet

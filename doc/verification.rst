@@ -279,45 +279,58 @@ cores, at most 4) bounds the processes of the whole run. The summary, one line p
 ``build/formal/summary.txt``.
 
 Unbounded proofs use k-induction, with invariants that tie the state of the design to the shadow
-model. Sums over tenants are hard for the solver when one term changes, so the scheduler harness
-builds them as trees, and a separate task proves that each node follows its two children from one
-cycle to the next. The bound task assumes these step lemmas, and the invariants of the lemma task,
-only after those tasks have proved them under the same input rules.
+model. Where one task would be too slow, a task proves the invariants and later tasks of the unit
+assume them. Every task runs under the same input rules, and ``make formal`` fails if any of them
+fails, so an assumed invariant always has its own proof in the same run.
+
+Sums over tenants are hard for the solver when one term changes, so the scheduler harness builds
+them as trees. The step task proves that each node follows its two children from one cycle to the
+next and never holds more credit than weight. The bound task assumes these step lemmas and the
+invariants of the lemma task. The weights are free inputs from 1 to 255, held while the bound is
+judged, so one run covers every weight setting.
+
+The reorder-buffer harness numbers the results of each source in allocation order. The control task
+proves the pointers, ready bits, slot counts, full flags, read stage, output stage, queue and
+arbiter pointer as functions of these numbers. The order task follows one result, chosen by two
+free inputs that hold its source and number for the whole run, and proves that its slot, the read
+and output registers of the slots and the queue hold its value until it leaves as the oldest result
+of its source. Because the choice is free, this covers every result. The progress task assumes the
+control invariants and proves the service bound with k = 6.
 
 =============  ===========================================================  ======================  =======
 Unit           Property                                                     Result                  Time
 =============  ===========================================================  ======================  =======
-Scheduler      grant rules, update slot spacing, fence and flip counts      unbounded, k = 2        33 s
-Scheduler      credit, weight and pointer invariants                        unbounded, k = 2        35 s
-Scheduler      step lemmas of the credit and weight sums                    unbounded, k = 1        43 s
-Scheduler      service bound S + 15 + U, weights 1 to 3                     unbounded, k = 1        67 s
-Scheduler      covers: refill, flip, fence, gap, window with update slot    reached within 10       47 s
-Reorder buf.   order per source, none lost or duplicated, exact full flag   bounded, 9 cycles       119 s
-Reorder buf.   oldest ready result leaves within Sources + 3 cycles         bounded, 9 cycles       107 s
-Reorder buf.   covers: all slots taken, slot reused, stage full, wait       reached within 12       54 s
-Key buffer     free entry allocated, oldest entry popped, exact flags,      bounded, 5 cycles       51 s
+Scheduler      grant rules, update slot spacing, fence and flip counts      unbounded, k = 2        37 s
+Scheduler      credit, weight and pointer invariants                        unbounded, k = 2        41 s
+Scheduler      step lemmas of the credit and weight sums                    unbounded, k = 1        110 s
+Scheduler      service bound S + 15 + U, weights 1 to 255                   unbounded, k = 1        100 s
+Scheduler      covers: refill, flip, fence, gap, window with update slot    reached within 10       79 s
+Reorder buf.   pointers, ready bits, counts, exact full flag, read and      unbounded, k = 2        88 s
+               release order, stage and queue contents, stall rules
+Reorder buf.   each result leaves with its filled value, oldest of its      unbounded, k = 2        62 s
+               source first, none lost or duplicated
+Reorder buf.   oldest ready result leaves within Sources + 3 cycles         unbounded, k = 6        76 s
+Reorder buf.   covers: all slots taken, slot reused, stage full, wait,      reached within 12       84 s
+               watched result leaving after its slot wrapped
+Key buffer     free entry allocated, oldest entry popped, exact flags,      bounded, 5 cycles       72 s
                free count and empty flags against the shadow
-Key buffer     covers: free list, refill pop, recirculate and pop           reached within 12       44 s
+Key buffer     covers: free list, refill pop, recirculate and pop           reached within 12       66 s
 =============  ===========================================================  ======================  =======
 
 Every task runs on the yices solver through yosys-smtbmc. The times are wall-clock times of one
 ``make formal`` run with 4 jobs on a shared 8-core machine under heavy load, and the whole run took
-2 minutes.
+113 s.
 
-The scheduler bound is proved for weights from 1 to 3. The step lemmas hold for every weight, but
-the bound task for weights up to 255 did not finish within the time-out. Fences and flips are held
-off in the bound tasks. Eligibility already comes from free inputs, so a pending flip only removes
+The scheduler bound is proved for every weight from 1 to 255. Fences and flips are held off in the
+bound tasks. Eligibility already comes from free inputs, so a pending flip only removes
 first passes that the inputs can remove anyway.
 
-The reorder buffer and the key-buffer lists are proved to a bound only. Both harnesses carry the
-invariants for k-induction (the slot and stage contents of the reorder buffer, the ranks, next
-pointers, heads, second entries and tails of the key-buffer lists), but the induction did not close
-within the time-out for the reorder buffer with its output stage, nor for the lists at 16 entries or
-at 8. The bounded runs leave these invariants out. Within 5 cycles the key buffer hands out no
-entry from the free list, because entries are first taken in order after reset, so the reuse of
-freed entries is covered only in simulation. The progress proof of the reorder buffer fills the
-results with their source only, because the unit never reads the other fields, and the order proof
-checks the full result.
+The key-buffer lists are proved to a bound only. The harness carries the invariants for
+k-induction (the ranks, next pointers, heads, second entries and tails of the lists), but the
+induction did not close within the time-out at 16 entries or at 8. The bounded run leaves these
+invariants out. Within 5 cycles the key buffer hands out no entry from the free list, because
+entries are first taken in order after reset, so the reuse of freed entries is covered only in
+simulation.
 
 The admission rules of the key buffer (headroom per source, limits, backed reserves, conversion
 before new admission) are not proved formally. The list harness takes the admission flags of the key

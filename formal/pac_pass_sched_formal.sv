@@ -2,7 +2,7 @@
 module pac_pass_sched_formal
   import pac_pkg::*;
 #(
-    parameter int WeightMax = 3,       // largest weight taken by the proof
+    parameter int WeightMax = 255,     // largest weight taken by the proof
     parameter bit ControlIdle = 1'b0   // set to keep fences and flips out of the proof
 ) (
     input logic                              clk,
@@ -359,8 +359,11 @@ module pac_pass_sched_formal
   // The sums of credits and weights over the other tenants are built as one
   // tree, and each node is shown to follow its children from one cycle to the
   // next. A flat sum of one credit less takes the solver minutes, a node of
-  // two children a fraction of a second. The bound task assumes these lemmas
-  // once the step task has proved them.
+  // two children a fraction of a second. The step task also shows that no
+  // node holds more credit than weight. The bound task needs that sum when a
+  // window opens, and at 8-bit weights it does not derive it in time from the
+  // credits of single tenants. The bound task assumes these lemmas once the
+  // step task has proved them.
   logic               history_q;
   logic               refill_q;
   logic [Tenants-1:0] granted_q;
@@ -411,6 +414,10 @@ module pac_pass_sched_formal
       if (rst_n && history_q && !refill_q) begin
         step_credit :
         assert (credit_node[node] + TotalWidth'(grant_node_q[node]) == credit_node_q[node]);
+      end
+      if (rst_n && settled) begin
+        step_sum_bound :
+        assert (credit_node[node] <= weight_node[node]);
       end
       if (rst_n && history_q && weight == weight_q) begin
         step_weight :

@@ -1,14 +1,14 @@
 // Proof harness of the result reorder buffers against a per-source sequence model.
 module pac_result_rob_formal
   import pac_pkg::*;
-#(
-    parameter bit FullData = 1'b1  // clear to fill results with their source field only
-) (
-    input logic                   clk,
-    input logic                   ig_rob_alloc_ig1,
-    input logic [SourceWidth-1:0] ig_rob_source_ig1,
-    input pac_complete_t          bm_complete_rb0,
-    input logic                   result_tready
+(
+    input logic                     clk,
+    input logic                     ig_rob_alloc_ig1,
+    input logic [  SourceWidth-1:0] ig_rob_source_ig1,
+    input pac_complete_t            bm_complete_rb0,
+    input logic                     result_tready,
+    input logic [  SourceWidth-1:0] watched_source,  // any source, held for the run
+    input logic [RobSlotWidth:0]    watched_seq      // any sequence number, held for the run
 );
 
   // Every result of a source is numbered in allocation order. The numbers wrap
@@ -76,31 +76,24 @@ module pac_result_rob_formal
   assign fill_source   = bm_complete_rb0.source;
   assign fill_slot     = bm_complete_rb0.rob_slot;
   assign fill_result   = bm_complete_rb0.result;
-
-  pac_result_t source_only;
-
-  always_comb begin
-    source_only        = '0;
-    source_only.source = fill_source;
-  end
   assign output_fire   = result_tvalid && result_tready;
   assign output_result = pac_result_t'(result_tdata);
   assign output_source = output_result.source;
   assign read          = u_rob.read_rb1;
 
   // SEQUENCE MODEL
-  // Per source: next number to allocate, to read from the slots and to leave.
-  seq_t [Sources-1:0]              alloc_seq;
-  seq_t [Sources-1:0]              read_seq;
-  seq_t [Sources-1:0]              release_seq;  // left the output stage, slot free
-  seq_t [Sources-1:0]              taken;
-  seq_t [Sources-1:0]              leave_seq;
-  seq_t [Sources-1:0]              unread;
-  seq_t [Sources-1:0]              held;
+  // Per source: next number to allocate, to read from the slots, to release
+  // from the output stage and to leave.
+  seq_t [Sources-1:0]               alloc_seq;
+  seq_t [Sources-1:0]               read_seq;
+  seq_t [Sources-1:0]               release_seq;
+  seq_t [Sources-1:0]               leave_seq;
+  seq_t [Sources-1:0]               taken;
+  seq_t [Sources-1:0]               unread;
+  seq_t [Sources-1:0]               held;
   logic [Sources-1:0][SeqDepth-1:0] filled;
-  logic [ResultWidth-1:0]          result_data  [Sources][SeqDepth];
-  seq_t                            fill_seq;
-  seq_t                            fill_offset;
+  seq_t                             fill_seq;
+  seq_t                             fill_offset;
 
   always_comb begin
     for (int source = 0; source < Sources; source++) begin
@@ -114,11 +107,11 @@ module pac_result_rob_formal
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      alloc_seq <= '0;
+      alloc_seq   <= '0;
       read_seq    <= '0;
       release_seq <= '0;
       leave_seq   <= '0;
-      filled    <= '0;
+      filled      <= '0;
     end else begin
       for (int source = 0; source < Sources; source++) begin
         if (ig_rob_alloc_ig1 && ig_rob_source_ig1 == SourceWidth'(source)) begin
@@ -141,18 +134,40 @@ module pac_result_rob_formal
     end
   end
 
+  // WATCHED RESULT
+  // The order proof follows one result, the one with the watched number of the
+  // watched source, and keeps the value it was filled with. Both are free, so
+  // the proof covers every result of every source. Numbers come round again
+  // after SeqDepth allocations, and every fill of the watched number replaces
+  // the kept value.
+  logic [SourceWidth-1:0] watched_source_q;
+  seq_t                   watched_seq_q;
+  result_tdata_t          watched_data;
+  seq_t                   watched_offset;  // results of the source that leave before it
+  logic                   watched_live;  // allocated and not yet left
+  logic                   watched_filled;
+  logic                   watched_read;
+
   always_ff @(posedge clk) begin
-    if (fill) begin
-      result_data[fill_source][fill_seq] <= fill_result;
+    watched_source_q <= watched_source;
+    watched_seq_q    <= watched_seq;
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill && fill_source == watched_source && fill_seq == watched_seq) begin
+      watched_data <= fill_result;
     end
   end
+
+  assign watched_offset = watched_seq - leave_seq[watched_source];
+  assign watched_live   = watched_offset < alloc_seq[watched_source] - leave_seq[watched_source];
+  assign watched_filled = watched_live && filled[watched_source][watched_seq];
+  assign watched_read   = watched_offset < held[watched_source];
 
   // ENVIRONMENT
   // The ingress allocates only on a source with a free slot. The pipeline fills
   // each allocated slot once, in a later cycle than its allocation, and puts
-  // the key's source and zero reserved bits in the result. Without FullData the other result fields
-  // are held at 0, which only the progress proof uses: the unit never looks at
-  // them.
+  // the key's source and zero reserved bits in the result.
   always_comb begin
     if (rst_n) begin
       m_alloc_not_full :
@@ -163,8 +178,8 @@ module pac_result_rob_formal
       assume (!fill || !filled[fill_source][fill_seq]);
       m_fill_source :
       assume (!fill || (fill_result.source == fill_source && fill_result.pad == '0));
-      m_fill_data :
-      assume (!fill || FullData || result_tdata_t'(fill_result) == result_tdata_t'(source_only));
+      m_watched_held :
+      assume (watched_source == watched_source_q && watched_seq == watched_seq_q);
     end
   end
 
@@ -177,8 +192,11 @@ module pac_result_rob_formal
       assert (held[output_source] != '0);
       a_leave_filled :
       assert (filled[output_source][leave_seq[output_source]]);
-      a_leave_oldest :
-      assert (result_tdata == result_data[output_source][leave_seq[output_source]]);
+    end
+    if (rst_n && output_fire && output_source == watched_source
+        && leave_seq[watched_source] == watched_seq) begin
+      a_order_oldest :
+      assert (result_tdata == watched_data);
     end
   end
 
@@ -255,7 +273,8 @@ module pac_result_rob_formal
 
   // COVERS
   // Every slot of a source taken, a slot taken a second time, the output stage
-  // full while the port stalls, and a ready result waiting while other sources are served.
+  // full while the port stalls, a ready result waiting while other sources are
+  // served, and the watched result leaving after the slots have wrapped.
   always_comb begin
     if (rst_n) begin
       c_slots_taken :
@@ -266,13 +285,20 @@ module pac_result_rob_formal
       cover (u_rob.queue_count_rb3 == 2'(QueueDepth) && u_rob.output_valid_rb3 && !result_tready);
       c_service_wait :
       cover (g_progress[Sources-1].wait_q == WaitWidth'(Sources - 1));
+      c_watched_leaves :
+      cover (output_fire && output_source == watched_source
+          && leave_seq[watched_source] == watched_seq && watched_seq >= seq_t'(RobSlots));
     end
   end
 
-  // INDUCTION INVARIANTS
+  // CONTROL INVARIANTS
   // Design state as a function of the model, so that the proof closes. A read
   // result passes the read register of the slots, then the output stage, then
   // the two-entry queue, and every stage holds results in order.
+  //
+  // The order and progress tasks assume every other a_ and i_ property after
+  // the control task has proved it, so a property of the order task is named
+  // a_order_ or i_data_, and the service bound a_service.
   logic [SeqWidth:0] held_total;
 
   always_comb begin
@@ -306,17 +332,14 @@ module pac_result_rob_formal
   assign first_valid  = u_rob.queue_count_rb3 != '0;
   assign second_valid = u_rob.queue_count_rb3 == 2'd2;
 
-  for (genvar source = 0; source < Sources; source++) begin : g_invariant
-    logic [SlotEntryBits-1:0] read_register;
-    logic [SlotEntryBits-1:0] output_register;
-    seq_t                     queued;  // results of this source in the queue
-    seq_t                     staged;  // and in the output stage
+  seq_t [Sources-1:0] queued;  // results of each source in the queue
 
-    assign read_register   = u_rob.g_storage[source].u_slot_ram.g_flops.read_data_q;
-    assign output_register = u_rob.g_storage[source].u_slot_ram.g_output.output_q;
-    assign queued = seq_t'(first_valid && queue_first.source == SourceWidth'(source))
+  for (genvar source = 0; source < Sources; source++) begin : g_invariant
+    seq_t staged;  // and in the output stage
+
+    assign queued[source] = seq_t'(first_valid && queue_first.source == SourceWidth'(source))
         + seq_t'(second_valid && queue_second.source == SourceWidth'(source));
-    assign staged = queued
+    assign staged = queued[source]
         + seq_t'(u_rob.output_valid_rb3 && u_rob.output_source_rb3 == SourceWidth'(source));
 
     for (genvar slot = 0; slot < RobSlots; slot++) begin : g_slot
@@ -332,36 +355,16 @@ module pac_result_rob_formal
         if (rst_n) begin
           i_slot_ready :
           assert (u_rob.slot_ready[source][slot] == (slot_unread && filled[source][slot_seq]));
-          if (slot_unread && filled[source][slot_seq]) begin
-            i_slot_data :
-            assert (u_rob.g_storage[source].u_slot_ram.g_flops.memory[slot]
-                == slot_bits(result_data[source][slot_seq]));
-          end
         end
       end
     end
 
-    // Results between leaving and reading were filled and carry their source.
+    // Results between leaving and reading were filled.
     for (genvar offset = 0; offset < HeldMax; offset++) begin : g_held
       always_comb begin
         if (rst_n && seq_t'(offset) < held[source]) begin
           i_held_filled :
           assert (filled[source][leave_seq[source] + seq_t'(offset)]);
-          i_held_source :
-          assert (pac_result_t'(result_data[source][leave_seq[source] + seq_t'(offset)]).source
-              == SourceWidth'(source));
-        end
-      end
-    end
-
-    // Filled results still in the model carry their own source and no reserved bits.
-    for (genvar seq = 0; seq < SeqDepth; seq++) begin : g_seq
-      always_comb begin
-        if (rst_n && seq_t'(seq_t'(seq) - leave_seq[source]) < alloc_seq[source] - leave_seq[source]
-            && filled[source][seq]) begin
-          i_filled_source :
-          assert (pac_result_t'(result_data[source][seq]).source == SourceWidth'(source)
-              && pac_result_t'(result_data[source][seq]).pad == '0);
         end
       end
     end
@@ -371,7 +374,7 @@ module pac_result_rob_formal
         i_slot_count :
         assert (u_rob.slot_count[source] == taken[source]);
         i_released :
-        assert (release_seq[source] == leave_seq[source] + queued);
+        assert (release_seq[source] == leave_seq[source] + queued[source]);
         i_head :
         assert (u_rob.head_rb1[source] == read_seq[source][RobSlotWidth-1:0]);
         i_head_after :
@@ -383,36 +386,6 @@ module pac_result_rob_formal
         assert (held[source] == staged
             + seq_t'(u_rob.read_valid_rb2 && u_rob.read_source_rb2 == SourceWidth'(source)));
       end
-      // The read register holds the newest result read, and the output
-      // register follows it one cycle later.
-      if (rst_n && held[source] != '0) begin
-        i_read_register :
-        assert (read_register == slot_bits(result_data[source][read_seq[source] - 1'b1]));
-      end
-      if (rst_n && u_rob.output_valid_rb3 && u_rob.output_source_rb3 == SourceWidth'(source)) begin
-        i_output_register :
-        assert (output_register
-            == slot_bits(result_data[source][leave_seq[source] + queued]));
-      end
-      if (rst_n && u_rob.output_valid_rb3 && u_rob.output_source_rb3 == SourceWidth'(source)
-          && !(u_rob.read_valid_rb2 && u_rob.read_source_rb2 == SourceWidth'(source))) begin
-        i_output_follows :
-        assert (read_register == output_register);
-      end
-    end
-  end
-
-  always_comb begin
-    if (rst_n && first_valid) begin
-      i_queue_first :
-      assert (result_tdata_t'(queue_first)
-          == result_data[queue_first.source][leave_seq[queue_first.source]]);
-    end
-    if (rst_n && second_valid) begin
-      i_queue_second :
-      assert (result_tdata_t'(queue_second) == result_data[queue_second.source][
-          leave_seq[queue_second.source]
-          + seq_t'(queue_first.source == queue_second.source)]);
     end
   end
 
@@ -436,6 +409,66 @@ module pac_result_rob_formal
       i_arbiter_last :
       assert (u_rob.u_source_arbiter.after_last_q
           == ~(((Sources'(1) << newest_source) << 1) - Sources'(1)));
+    end
+  end
+
+  // DATA INVARIANTS
+  // Where the watched result is held, the stored bits equal its value. The
+  // output register of the slots follows the read register one cycle later,
+  // and holds while no newer result of its source is read.
+  logic [Sources-1:0][SlotEntryBits-1:0] read_register;
+  logic [Sources-1:0][SlotEntryBits-1:0] output_register;
+  logic [Sources-1:0][SlotEntryBits-1:0] watched_slot;
+
+  for (genvar source = 0; source < Sources; source++) begin : g_storage
+    assign read_register[source]   = u_rob.g_storage[source].u_slot_ram.g_flops.read_data_q;
+    assign output_register[source] = u_rob.g_storage[source].u_slot_ram.g_output.output_q;
+    assign watched_slot[source]    =
+        u_rob.g_storage[source].u_slot_ram.g_flops.memory[watched_seq[RobSlotWidth-1:0]];
+
+    always_comb begin
+      if (rst_n && u_rob.output_valid_rb3 && u_rob.output_source_rb3 == SourceWidth'(source)
+          && !(u_rob.read_valid_rb2 && u_rob.read_source_rb2 == SourceWidth'(source))) begin
+        i_data_follows :
+        assert (read_register[source] == output_register[source]);
+      end
+    end
+  end
+
+  logic watched_newest;  // the last result of its source read
+  logic watched_staged;  // in the output stage
+
+  assign watched_newest = watched_seq == read_seq[watched_source] - 1'b1;
+  assign watched_staged = u_rob.output_valid_rb3 && u_rob.output_source_rb3 == watched_source
+      && watched_offset == queued[watched_source];
+
+  always_comb begin
+    if (rst_n && watched_filled) begin
+      i_data_source :
+      assert (pac_result_t'(watched_data).source == watched_source
+          && pac_result_t'(watched_data).pad == '0);
+    end
+    if (rst_n && watched_filled && !watched_read) begin
+      i_data_slot :
+      assert (watched_slot[watched_source] == slot_bits(watched_data));
+    end
+    if (rst_n && watched_read && watched_newest) begin
+      i_data_read_register :
+      assert (read_register[watched_source] == slot_bits(watched_data));
+    end
+    if (rst_n && watched_read && watched_staged) begin
+      i_data_output_register :
+      assert (output_register[watched_source] == slot_bits(watched_data));
+    end
+    if (rst_n && watched_read && first_valid && queue_first.source == watched_source
+        && watched_offset == '0) begin
+      i_data_queue_first :
+      assert (result_tdata_t'(queue_first) == watched_data);
+    end
+    if (rst_n && watched_read && second_valid && queue_second.source == watched_source
+        && watched_offset == seq_t'(queue_first.source == watched_source)) begin
+      i_data_queue_second :
+      assert (result_tdata_t'(queue_second) == watched_data);
     end
   end
 

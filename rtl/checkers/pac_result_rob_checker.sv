@@ -270,6 +270,10 @@ module pac_result_rob_checker
           "source %0d read slot %0d, oldest is %0d", source, head_rb1[source], model_head[source]
       );
 
+    a_read_allocated :
+    assert property (read_rb1[source] |-> model_allocated[source][model_head[source]])
+    else $error("source %0d read slot %0d, which is not allocated", source, model_head[source]);
+
     a_read_filled :
     assert property (read_rb1[source] |-> model_head_filled[source])
     else $error("source %0d read slot %0d before it was filled", source, model_head[source]);
