@@ -5,6 +5,7 @@ root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)
 table=${MUTANT_TABLE:-$root/dv/mutants/mutants.tsv}
 waivers=${MUTANT_WAIVERS:-$root/dv/mutants/waivers.tsv}
 tests=$root/dv/tests/tests.txt
+known=$root/dv/tests/known_failing.txt
 work=${MUTANT_WORK:-$root/build/mutants}
 jobs=${MUTANT_JOBS:-$(nproc)}
 
@@ -50,6 +51,11 @@ check_row() {
   local file=$1 line=$2 old=$3 test=$4 list sources found
   list=$(awk -v test="$test" '$1 == test { print $3 }' "$tests")
   [[ -n $list ]] || { echo no-test; return; }
+  # A test that fails without the fault cannot kill it
+  if [[ -f $known ]] && awk -v test="$test" '$1 == test { found = 1 } END { exit !found }' "$known"; then
+    echo known-failing
+    return
+  fi
   sources=$(sources_of "$list")
   grep -qxF "$file" <<<"$sources" || { echo not-in-test; return; }
   [[ -f $file ]] || { echo gone; return; }
