@@ -68,15 +68,21 @@ PNR_UNITS ?= pac_pass_sched pac_key_select pac_index_stage pac_spill_table pac_b
 PNR_PARAMETERS := BUCKET_ROWS=512 INDEX_DEPTH=8192 ROB_SLOTS=128
 PNR_CORES ?= 3
 PNR_BLOCKS := $(foreach variant,$(VARIANTS),$(addprefix $(variant)/,$(PNR_UNITS)))
-PNR_RTL := $(wildcard rtl/*.f rtl/*.sv rtl/common/*.sv)
+# Sources of a unit: the package, the common blocks, its own file and the units
+# it instantiates.
+PNR_COMMON_RTL := rtl/pac_pkg.sv $(wildcard rtl/common/*.sv)
+PNR_SUBMODULES_pac_bucket_match := pac_rule_match
+PNR_SUBMODULES_pac_spill_table := pac_rule_match
+PNR_SUBMODULES_pac_top := $(filter-out pac_pkg pac_top,$(basename $(notdir $(wildcard rtl/pac_*.sv))))
 PNR_FLOW_FILES := syn/config.mk syn/pac_unit.sdc syn/pac_top.sdc syn/pnr/floorplan.tcl \
-	syn/pnr/signoff_report.tcl
+	syn/pnr/hold_repair.tcl syn/pnr/signoff_report.tcl
 PNR_GATE_TEST := single_tenant
 PNR_GATE_SEED := 35
 
 pnr_unit = $(notdir $(1))
 pnr_variant = $(patsubst %/,%,$(dir $(1)))
 pnr_sdc = syn/$(if $(filter pac_top,$(1)),pac_top,pac_unit).sdc
+pnr_sources = $(PNR_COMMON_RTL) $(patsubst %,rtl/%.sv,$(1) $(PNR_SUBMODULES_$(1)))
 pnr_parameters = $(foreach pair,$(PNR_PARAMETERS),$(if $(shell grep -Eqs \
 	'^\s*parameter\s+(int\s+)?(unsigned\s+)?$(firstword $(subst =, ,$(pair)))\b' rtl/$(1).sv && echo yes),$(pair)))
 
@@ -100,12 +106,14 @@ pnr-tools:
 	done
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "pnr: no OpenROAD-flow-scripts in FLOW_HOME" >&2; exit 1; }
 
-$(PNR_DIR)/%/synth/netlist.v: $(PNR_RTL) syn/pac_unit.sdc syn/pac_top.sdc | pnr-tools
+.SECONDEXPANSION:
+$(PNR_DIR)/%/synth/netlist.v: $$(call pnr_sources,$$(call pnr_unit,$$*)) $$(call pnr_sdc,$$(call pnr_unit,$$*)) \
+	| pnr-tools
 	@rm -rf $(@D) && mkdir -p $(@D)
 	$(call pnr_synth_run,$(call pnr_unit,$*),rtl/pac_$(call pnr_variant,$*).f,$(call pnr_sdc,$(call \
 	  pnr_unit,$*)),$(@D),$(call pnr_parameters,$(call pnr_unit,$*)))
 
-$(PNR_DIR)/%/reference/ref.v: $(PNR_RTL) | pnr-tools
+$(PNR_DIR)/%/reference/ref.v: $$(call pnr_sources,$$(call pnr_unit,$$*)) | pnr-tools
 	@rm -rf $(@D) && mkdir -p $(@D)
 	$(call pnr_ref_run,$(call pnr_unit,$*),rtl/pac_$(call pnr_variant,$*).f,$(@D),$(call \
 	  pnr_parameters,$(call pnr_unit,$*)))

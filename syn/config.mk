@@ -35,7 +35,7 @@ export GDS_ALLOW_EMPTY = fake.*
 # FLOORPLAN
 # Utilization counts the macros too, and the banks of fakeram need room
 # between them for the wide read buses.
-PAC_MACRO_UNITS = pac_index_stage pac_bucket_match pac_key_buffer pac_top
+PAC_MACRO_UNITS = pac_index_stage pac_bucket_match pac_key_buffer pac_result_rob pac_top
 ifneq ($(filter $(PAC_UNIT),$(PAC_MACRO_UNITS)),)
   export CORE_UTILIZATION ?= 40
   export PLACE_DENSITY ?= 0.60
@@ -51,6 +51,8 @@ export CORE_MARGIN = 2
 # up to 2.4 ps once its routed wires were extracted, so the repair aims 20 ps
 # above zero.
 export HOLD_SLACK_MARGIN = 20
+export PRE_CTS_TCL = $(PAC_SYN_DIR)/pnr/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PAC_SYN_DIR)/pnr/hold_repair.tcl
 
 export PRE_FLOORPLAN_TCL = $(PAC_SYN_DIR)/pnr/floorplan.tcl
 

@@ -1,0 +1,17 @@
+# HOLD BUFFER LIMIT
+# The 50 ps clock uncertainty also applies to hold, so every register that
+# loads another with no logic between them needs about that much delay added at
+# BC. Units made mostly of such register slices need more hold buffers than the
+# stock limit of a fifth of the instances, and repair then stops short of zero.
+# Every repair_timing call of the flow therefore gets a higher limit.
+set ::pac_max_buffer_percent 60
+
+if {[info procs pac_stock_repair_timing] eq ""} {
+  rename repair_timing pac_stock_repair_timing
+  proc repair_timing {args} {
+    if {"-max_buffer_percent" ni $args} {
+      lappend args -max_buffer_percent $::pac_max_buffer_percent
+    }
+    uplevel 1 [list pac_stock_repair_timing {*}$args]
+  }
+}
