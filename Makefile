@@ -72,6 +72,7 @@ PNR_BLOCKS := $(foreach variant,$(VARIANTS),$(addprefix $(variant)/,$(PNR_UNITS)
 # it instantiates.
 PNR_COMMON_RTL := rtl/pac_pkg.sv $(wildcard rtl/common/*.sv)
 PNR_SUBMODULES_pac_bucket_match := pac_rule_match
+PNR_SUBMODULES_pac_key_buffer := pac_key_budget
 PNR_SUBMODULES_pac_spill_table := pac_rule_match
 PNR_SUBMODULES_pac_top := $(filter-out pac_pkg pac_top,$(basename $(notdir $(wildcard rtl/pac_*.sv))))
 PNR_FLOW_FILES := syn/config.mk syn/pac_unit.sdc syn/pac_top.sdc syn/pnr/floorplan.tcl \

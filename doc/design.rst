@@ -36,7 +36,7 @@ Units
    * - ``pac_ingress``
      - IG0, IG1
      - Register slice per source, admission check, round robin over admissible heads
-   * - ``pac_key_buffer``
+   * - ``pac_key_buffer``, ``pac_key_budget``
      - IG1, SC1, RB0
      - Key and context RAMs, free list, per-tenant wait and ready lists, budget and xoff
    * - ``pac_pass_sched``
@@ -121,6 +121,19 @@ With the key handshake in cycle h, an idle engine moves a single-pass key as fol
      - Row select registered, result valid
 
 The recirculation loop from one grant of a chained key to the next is 13 cycles, so one tenant alone needs about 13 keys in flight to fill the pipeline, which its default limit of 24 allows.
+
+Key buffer
+----------
+
+``pac_key_buffer`` holds the key and context RAMs, the free list and a wait list and a ready list per tenant. The admission budget sits in ``pac_key_budget``, which it instantiates, so ``pac_key_buffer`` stays the layout unit. The budget unit counts the ordinary keys of each tenant, the headroom keys of each tenant and source and the shared entries in use, decides the conversions, and registers the admission flags, ``key_xoff``, the empty flags, ``shared_free`` and the number of held headroom keys for the register block.
+
+The release of an entry must reach ``key_xoff`` and the admission flags in the same cycle, so the release path is the longest in the unit. We keep the per-entry read out of it:
+
+- Whether a key came in as a headroom key is stored per entry, read when its pass leaves at SC1, and carried on a delay line to the completion. The pipeline from KS0 to RB0 never stalls, so the bit arrives with its own pass after ``Ks0ToIx0 + Ix0ToBk0 + Bk0ToRb0`` (10) cycles. The key-buffer checker asserts that every completion comes exactly that long after its pass at KS0 and names the same entry, so a change of the latency fails the tests. A unit testbench must therefore complete passes in order at that latency.
+- Every budget comparison is made on sums of registers and settings alone, once for each small offset that the events of a cycle (conversion, release, shared give, push) can add, and the events only select. The limit and reserve room of each tenant is registered as such a table, built one cycle ahead from the settings that admission sees next.
+- The register block passes its reserve sum, so a ``BUFFER`` write reaches ``key_xoff`` without an adder tree over the 16 reserves.
+
+A raise of ``RESERVE`` is checked in the register block against ``shared_free`` and the held headroom keys, both registered by the key buffer in the cycle before the check. The budget checker asserts that the shared entries in use never exceed the pool of either the admission settings or the current settings, so a raised reserve that is not backed fails the test.
 
 Result reorder buffer
 ---------------------

@@ -11,13 +11,12 @@ Failing tests
 Missed targets and limits
 -------------------------
 
-- Timing of the key buffer: full-size V4 synthesis (``make synth``) misses 450 MHz in 31 endpoints of the key buffer, worst -120 ps, all on the release path from a completing pass (``bm_complete_rb0``) through the headroom bit of the released entry, the ordinary count and the shared pool into ``key_xoff``, the conversion flags and the admission flags. xoff must follow the same next state as admission, so the release reaches it in one cycle. Several restructurings of that logic in RTL did not close it. Carrying the headroom bit of a key with its pass, so that the completion delivers it without a read of the entry, is the fix we expect to work. Every other unit meets the clock before layout repair.
-- ``pac_key_buffer.sv`` holds about 650 lines of logic, past the house limit of about 600 for one file. Its budget, headroom and conversion accounting is the part to move into a unit of its own.
+- Timing of the key buffer: the completion no longer reads the released entry and the budget compares only sums of registers, but full-size V4 synthesis (``make synth``) still reports the key buffer at -248 ps in 41 endpoints, from the conversion flags through the conversion order into the admission flags. These slacks are taken before any repair, while synthesis sizes the netlist to its own layout estimate, which meets 450 MHz with 7 ps to spare. In the three runs made while the budget logic was reworked the worst key-buffer slack was -293, -357 and -248 ps and the count of failing endpoints 97, 51 and 41, so the figure follows the sizing of each run as much as the depth of the logic.
+- In the same ``make synth`` run the reorder buffer misses by -207 ps in 64 endpoints, all on one result bit from the bucket match that a single inverter drives to 64 RAM pins, because the report is taken before any repair. The two runs before it, with the same reorder-buffer RTL, had no negative slack there.
 - Capacity: one tenant of 32K V4 rules (16K V6) cannot be placed in 4,096 bucket rows, because replicas, part-filled rows and the free-row reserve also take slots. About 22K to 24K ACL-style V4 rules fit at index width 14, and firewall-style sets of 32K overflow the 64 spill entries. The bucket memory holds 32,768 rule slots (16,384 in V6) as specified.
 - Update slots come at most once every 7 cycles whatever ``UPDATE_GAP`` says, because the update engine holds a command until its slot has passed the bucket stage.
 - Of the insert-rate tests only ``top_insert_rate_v6_s90`` places its base set with chains longer than one row (up to three rows, 1.18 on average), so in V4 inserts into longer chains are measured only by their cost per change in ``top_hitless_saturated_v4_s83``, not by a rate.
 - A tenant that sends on several sources can hold three headroom keys on each, so the residence bound of the specification passes 2,048 reorder slots for such a tenant (2,168 at limit 28 on two sources), and a short stall of its source is not excluded. The fairness tests with the flooder on two and four sources reached full share with peaks of at most about 400 results per source.
-- The reserve-raise margin of 4 assumes one shared entry taken per cycle, but conversions of several tenants can take more in one cycle. After a reserve cut frees shared entries and three tenants convert at once, a raise accepted with 8 free entries can leave ``shared_free`` at -4 for a few cycles, during which a raised reserve is not fully backed. No more than 116 ordinary keys are ever held, which the key-buffer checker asserts. The unit tests count such cycles (up to 99 in ``key_buffer_v6_s5``) and do not fail on them.
 - The register block refuses a reserve sum above 116, but the raise margin already keeps raised reserves at or below 112, so only the unit testbench can reach that rule alone.
 - The formal proofs of the key-buffer lists are bounded to 5 cycles, because k-induction did not close within the time-out. Within 5 cycles no freed key-buffer entry is reused.
 - The admission rules of the key buffer (headroom per source, limits, backed reserves, conversion before new admission) are checked only in simulation, not formally.

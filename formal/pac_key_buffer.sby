@@ -13,7 +13,7 @@ cover: depth 12
 smtbmc yices
 
 [script]
-read_slang -DPAC_SMALL --top pac_key_buffer_formal pac_pkg.sv pac_ram_1r1w.sv pac_key_buffer.sv pac_key_buffer_formal.sv
+read_slang -DPAC_SMALL --top pac_key_buffer_formal pac_pkg.sv pac_ram_1r1w.sv pac_key_budget.sv pac_key_buffer.sv pac_key_buffer_formal.sv
 prep -top pac_key_buffer_formal
 lists: chformal -cover -remove
 lists: chformal -assert -remove c:*i_*
@@ -24,5 +24,6 @@ opt -fast
 [files]
 rtl/pac_pkg.sv
 rtl/common/pac_ram_1r1w.sv
+rtl/pac_key_budget.sv
 rtl/pac_key_buffer.sv
 formal/pac_key_buffer_formal.sv

@@ -44,11 +44,21 @@ module pac_key_buffer_formal
   pac_pass_t                         kb_ks_pass_ks0;
   logic            [    Tenants-1:0] kb_regs_empty;
   logic            [BudgetWidth-1:0] kb_regs_shared_free;
+  logic            [BudgetWidth-1:0] kb_regs_headroom_held;
+  logic            [BudgetWidth-1:0] regs_kb_reserve_sum;
+
+  always_comb begin
+    regs_kb_reserve_sum = '0;
+    for (int tenant = 0; tenant < Tenants; tenant++) begin
+      regs_kb_reserve_sum += regs_tenant_cfg[tenant].reserve;
+    end
+  end
 
   pac_key_buffer u_kb (
       .clk                       (clk),
       .rst_n                     (rst_n),
       .regs_tenant_cfg           (regs_tenant_cfg),
+      .regs_kb_reserve_sum       (regs_kb_reserve_sum),
       .ig_kb_push_ig1            (ig_kb_push_ig1),
       .ig_kb_key_ig1             (ig_kb_key_ig1),
       .ig_kb_tenant_push_ig1     (ig_kb_tenant_push_ig1),
@@ -64,7 +74,8 @@ module pac_key_buffer_formal
       .kb_ks_pass_ks0            (kb_ks_pass_ks0),
       .bm_complete_rb0           (bm_complete_rb0),
       .kb_regs_empty             (kb_regs_empty),
-      .kb_regs_shared_free       (kb_regs_shared_free)
+      .kb_regs_shared_free       (kb_regs_shared_free),
+      .kb_regs_headroom_held     (kb_regs_headroom_held)
   );
 
   // EVENTS

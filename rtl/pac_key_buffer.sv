@@ -5,6 +5,7 @@ module pac_key_buffer
     input  logic                              clk,
     input  logic                              rst_n,
     input  pac_tenant_cfg_t [    Tenants-1:0] regs_tenant_cfg,
+    input  logic            [BudgetWidth-1:0] regs_kb_reserve_sum,
     input  logic                              ig_kb_push_ig1,
     input  pac_stored_key_t                   ig_kb_key_ig1,
     input  logic            [    Tenants-1:0] ig_kb_tenant_push_ig1,
@@ -20,65 +21,16 @@ module pac_key_buffer
     output pac_pass_t                         kb_ks_pass_ks0,
     input  pac_complete_t                     bm_complete_rb0,
     output logic            [    Tenants-1:0] kb_regs_empty,
-    output logic            [BudgetWidth-1:0] kb_regs_shared_free
+    output logic            [BudgetWidth-1:0] kb_regs_shared_free,
+    output logic            [BudgetWidth-1:0] kb_regs_headroom_held
 );
 
   localparam int Lists = 2 * Tenants;  // wait lists, then ready lists
   localparam int ListWidth = TenantWidth + 1;
   localparam int CountWidth = EntryWidth + 1;
-  localparam int RoomWidth = 10;  // signed budget terms, for reserve sums up to ReserveSumMax
-  localparam int HeadroomWidth = $clog2(HeadroomPerSource + 1);
-  localparam int HeadroomTotalWidth = $clog2(HeadroomEntries + 1);
-  localparam int RankWidth = TenantWidth + 1;
-  localparam int ViewStages = BudgetCutDelay - 1;  // the flags add the last cycle
+  localparam int PipeLatency = Ks0ToIx0 + Ix0ToBk0 + Bk0ToRb0;  // KS0 to RB0
   localparam int StoredKeyWidth = $bits(pac_stored_key_t);
   localparam int ContextWidth = $bits(pac_context_t);
-
-  typedef logic signed [RoomWidth-1:0] room_t;
-
-  // SETTINGS
-  // xoff and the free shared count follow the register block at once. Admission
-  // follows it BudgetCutDelay cycles later, and its flags are registered, so the
-  // admission copy is one stage short of that.
-  logic  [ViewStages-1:0][    Tenants-1:0][BudgetWidth-1:0] limit_view_q;
-  logic  [ViewStages-1:0][    Tenants-1:0][BudgetWidth-1:0] reserve_view_q;
-  room_t [ViewStages-1:0]                                   pool_view_q;
-  room_t                                                    reserve_sum_now;
-  room_t                                                    pool_now;
-  logic  [   Tenants-1:0][BudgetWidth-1:0]                  limit_view;
-  logic  [   Tenants-1:0][BudgetWidth-1:0]                  reserve_view;
-  room_t                                                    pool_view;
-
-  always_comb begin
-    reserve_sum_now = '0;
-    for (int tenant = 0; tenant < Tenants; tenant++) begin
-      reserve_sum_now += room_t'(regs_tenant_cfg[tenant].reserve);
-    end
-    pool_now = room_t'(ReserveSumMax) - reserve_sum_now;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      limit_view_q   <= {(ViewStages * Tenants) {DefaultLimit}};
-      reserve_view_q <= {(ViewStages * Tenants) {DefaultReserve}};
-      pool_view_q    <= {ViewStages{room_t'(ReserveSumMax - Tenants * DefaultReserve)}};
-    end else begin
-      for (int tenant = 0; tenant < Tenants; tenant++) begin
-        limit_view_q[0][tenant]   <= regs_tenant_cfg[tenant].limit;
-        reserve_view_q[0][tenant] <= regs_tenant_cfg[tenant].reserve;
-      end
-      pool_view_q[0] <= pool_now;
-      for (int stage = 1; stage < ViewStages; stage++) begin
-        limit_view_q[stage]   <= limit_view_q[stage-1];
-        reserve_view_q[stage] <= reserve_view_q[stage-1];
-        pool_view_q[stage]    <= pool_view_q[stage-1];
-      end
-    end
-  end
-
-  assign limit_view   = limit_view_q[ViewStages-1];
-  assign reserve_view = reserve_view_q[ViewStages-1];
-  assign pool_view    = pool_view_q[ViewStages-1];
 
   // EVENTS
   logic                   push_ig1;
@@ -88,6 +40,7 @@ module pac_key_buffer
   logic                   release_rb0;
   logic [ EntryWidth-1:0] entry_rb0;
   logic [TenantWidth-1:0] tenant_rb0;
+  logic                   release_headroom_rb0;
   logic [SourceWidth-1:0] source_rb0;
   logic                   pop_sc0;
   logic [  ListWidth-1:0] pop_list_sc0;
@@ -105,12 +58,8 @@ module pac_key_buffer
 
   logic unused_inputs;
 
-  always_comb begin
-    unused_inputs = ^{bm_complete_rb0.generation, bm_complete_rb0.rob_slot, bm_complete_rb0.result};
-    for (int tenant = 0; tenant < Tenants; tenant++) begin
-      unused_inputs ^= ^{regs_tenant_cfg[tenant].enable, regs_tenant_cfg[tenant].weight};
-    end
-  end
+  assign unused_inputs = ^{bm_complete_rb0.generation, bm_complete_rb0.rob_slot,
+                           bm_complete_rb0.result};
 
   // NEXT POINTERS
   // Entries on one list are chained through next_q. A pointer is read only after
@@ -307,8 +256,8 @@ module pac_key_buffer
   assign kb_sched_ready_nonempty = list_nonempty_q[Lists-1:Tenants];
 
   // ENTRY KINDS
-  // Whether a key came in as a headroom key is kept per entry and read when it is
-  // released. It is written at admission, before any read, so it needs no reset.
+  // Whether a key came in as a headroom key is kept per entry. It is written at
+  // admission, before any read, so it needs no reset.
   logic [Entries-1:0] headroom_key_q;
 
   always_ff @(posedge clk) begin
@@ -319,368 +268,27 @@ module pac_key_buffer
     end
   end
 
-  // BUDGET STATE
-  // occupancy_q counts ordinary keys and headroom_q the headroom keys of each
-  // tenant by source. A conversion decided for this cycle is held in convert_q.
-  logic [Tenants-1:0][CountWidth-1:0] occupancy_q;
-  logic [Tenants-1:0][Sources-1:0][HeadroomWidth-1:0] headroom_q;
-  logic [Sources-1:0][HeadroomWidth-1:0] source_headroom_q;
-  logic [CountWidth-1:0] shared_used_q;
-  logic [Tenants-1:0] convert_q;
-  logic [Tenants-1:0][SourceWidth-1:0] convert_source_q;
-  logic [RankWidth-1:0] convert_shared_q;  // taking shared entries
-
-  // CONVERSIONS AND RELEASE OF THIS CYCLE
-  // A conversion comes first, so a key released in its cycle by the same tenant
-  // and source leaves as an ordinary key if no headroom key is left there.
-  logic [Tenants-1:0][Sources-1:0] convert_here;
-  logic [Tenants-1:0][Sources-1:0][HeadroomWidth-1:0] headroom_converted;
-  logic [Tenants-1:0][Sources-1:0] release_headroom_here;
-  logic [Tenants-1:0] release_here;
-  logic [Tenants-1:0] release_ordinary;
-  logic [Tenants-1:0][Sources-1:0][HeadroomWidth-1:0] headroom_early;
-  logic [Tenants-1:0][HeadroomTotalWidth-1:0] headroom_total_early;
-  logic [Tenants-1:0] headroom_held_early;
-  logic [Sources-1:0][HeadroomWidth-1:0] source_headroom_early;
-  logic release_key_headroom;
-  logic [Sources-1:0][Tenants-1:0] source_converts;
-  logic [Sources-1:0][Tenants-1:0] source_releases;
-
-  assign release_key_headroom = headroom_key_q[entry_rb0];
-
-  always_comb begin
-    for (int tenant = 0; tenant < Tenants; tenant++) begin
-      release_here[tenant] = release_rb0 && tenant_rb0 == TenantWidth'(tenant);
-      for (int source = 0; source < Sources; source++) begin
-        convert_here[tenant][source] = convert_q[tenant]
-            && convert_source_q[tenant] == SourceWidth'(source);
-        headroom_converted[tenant][source] = headroom_q[tenant][source]
-            - HeadroomWidth'(convert_here[tenant][source]);
-        release_headroom_here[tenant][source] = release_here[tenant]
-            && source_rb0 == SourceWidth'(source) && release_key_headroom
-            && headroom_converted[tenant][source] != '0;
-        headroom_early[tenant][source] = headroom_converted[tenant][source]
-            - HeadroomWidth'(release_headroom_here[tenant][source]);
-      end
-      release_ordinary[tenant] = release_here[tenant] && release_headroom_here[tenant] == '0;
-    end
-  end
-
-  always_comb begin
-    for (int tenant = 0; tenant < Tenants; tenant++) begin
-      headroom_total_early[tenant] = '0;
-      for (int source = 0; source < Sources; source++) begin
-        headroom_total_early[tenant] += HeadroomTotalWidth'(headroom_early[tenant][source]);
-      end
-      headroom_held_early[tenant] = headroom_total_early[tenant] != '0;
-    end
-    for (int source = 0; source < Sources; source++) begin
-      for (int tenant = 0; tenant < Tenants; tenant++) begin
-        source_converts[source][tenant] = convert_here[tenant][source];
-        source_releases[source][tenant] = release_headroom_here[tenant][source];
-      end
-      source_headroom_early[source] = source_headroom_q[source] - HeadroomWidth
-          '($countones(source_converts[source])) - HeadroomWidth'(source_releases[source] != '0);
-    end
-  end
-
-  // Ordinary keys after the conversion and the release. The push, late from the
-  // ingress, only selects the sum that includes it.
-  logic [Tenants-1:0][CountWidth-1:0] occupancy_less;
-  logic [Tenants-1:0][CountWidth-1:0] occupancy_more;
-  (* keep *)logic [Tenants-1:0][CountWidth-1:0] occupancy_early;
-  (* keep *)logic [Tenants-1:0][CountWidth-1:0] occupancy_pushed;
-  logic [Tenants-1:0]                 occupancy_zero_early;
-
-  always_comb begin
-    for (int tenant = 0; tenant < Tenants; tenant++) begin
-      occupancy_less[tenant] = occupancy_q[tenant] - 1'b1;
-      occupancy_more[tenant] = occupancy_q[tenant] + 1'b1;
-      case ({
-        convert_q[tenant], release_ordinary[tenant]
-      })
-        2'b10:   occupancy_early[tenant] = occupancy_more[tenant];
-        2'b01:   occupancy_early[tenant] = occupancy_less[tenant];
-        default: occupancy_early[tenant] = occupancy_q[tenant];
-      endcase
-      occupancy_pushed[tenant] = release_ordinary[tenant] ? occupancy_q[tenant]
-          : occupancy_more[tenant];
-      occupancy_zero_early[tenant] = occupancy_early[tenant] == '0;
-    end
-  end
-
-  // Shared usage after the conversions and the release. A release and a
-  // conversion of one tenant in one cycle leave its shared usage as it was.
-  logic [   Tenants-1:0] give_if_release;
-  logic [   Tenants-1:0] take_if_push;
-  logic                  shared_give;
-  logic [CountWidth-1:0] shared_used_early;
-
-  always_comb begin
-    for (int tenant = 0; tenant < Tenants; tenant++) begin
-      give_if_release[tenant] = convert_q[tenant]
-          ? occupancy_q[tenant] >= CountWidth'(reserve_view[tenant])
-          : occupancy_q[tenant] > CountWidth'(reserve_view[tenant]);
-      take_if_push[tenant] = release_ordinary[tenant]
-          ? occupancy_q[tenant] > CountWidth'(reserve_view[tenant])
-          : occupancy_q[tenant] >= CountWidth'(reserve_view[tenant]);
-    end
-    shared_give = |(release_ordinary & give_if_release);
-    shared_used_early = shared_used_q + CountWidth'(convert_shared_q) - CountWidth'(shared_give);
-  end
-
-  // Tenants ahead of one in conversion order
-  function automatic logic [Tenants-1:0] ahead_mask(int tenant);
-    return Tenants'((Tenants + 1)'(1) << tenant) - Tenants'(1);
-  endfunction
-
-  // ADMISSION TERMS FOR THE NEXT CYCLE
-  // Conversions of a cycle come before its admission. A tenant below its reserve
-  // converts on its own reserve. Tenants at or above their reserve share the free
-  // entries in tenant order, so shared_free never goes below zero through them.
-  // The terms for each outcome of the push are kept whole, so that the push only
-  // selects among them and synthesis does not move it into the sums.
-  room_t [  Tenants-1:0]                limit_room;
-  room_t [  Tenants-1:0]                reserve_room;
-  room_t                                shared_free_view;
-  logic  [  Tenants-1:0]                limit_fit;
-  logic  [  Tenants-1:0]                below_reserve;
-  logic  [  Tenants-1:0]                shared_candidate;
-  logic  [  Tenants-1:0]                new_candidate;  // becomes one with a headroom push
-  logic  [  Tenants-1:0][RankWidth-1:0] rank;
-  logic  [RankWidth-1:0]                candidates;
-  (* keep *)logic  [  Tenants-1:0]                reserve_fit;
-  (* keep *)logic  [  Tenants-1:0]                reserve_fit_short;
-  (* keep *)logic  [  Tenants-1:0]                rank_fit;
-  (* keep *)logic  [  Tenants-1:0]                rank_fit_short;
-  room_t                                pool_after;
-  (* keep *)logic                                 pool_fit;
-  (* keep *)logic                                 pool_fit_short;
-  (* keep *)logic  [  Tenants-1:0]                own_fit;
-
-  always_comb begin
-    shared_free_view = pool_view - room_t'(shared_used_early);
-    for (int tenant = 0; tenant < Tenants; tenant++) begin
-      limit_room[tenant] = room_t'(limit_view[tenant]) - room_t'(occupancy_early[tenant]);
-      reserve_room[tenant] = room_t'(reserve_view[tenant]) - room_t'(occupancy_early[tenant]);
-      limit_fit[tenant] = limit_room[tenant] > room_t'(0);
-      below_reserve[tenant] = reserve_room[tenant] > room_t'(0);
-      shared_candidate[tenant] = headroom_held_early[tenant] && limit_fit[tenant]
-          && !below_reserve[tenant];
-      new_candidate[tenant] = !headroom_held_early[tenant] && limit_fit[tenant]
-          && !below_reserve[tenant];
-    end
-    candidates = RankWidth'($countones(shared_candidate));
-    for (int tenant = 0; tenant < Tenants; tenant++) begin
-      rank[tenant] = RankWidth'($countones(shared_candidate & ahead_mask(tenant)));
-      reserve_fit[tenant] = reserve_room[tenant] + shared_free_view > room_t'(0);
-      reserve_fit_short[tenant] = reserve_room[tenant] + shared_free_view > room_t'(1);
-      rank_fit[tenant] = room_t'(rank[tenant]) < shared_free_view;
-      rank_fit_short[tenant] = room_t'(rank[tenant]) + room_t'(1) < shared_free_view;
-    end
-    pool_after = shared_free_view - room_t'(candidates);
-    pool_fit = pool_after > room_t'(0);
-    pool_fit_short = pool_after > room_t'(1);
-    for (int tenant = 0; tenant < Tenants; tenant++) begin
-      own_fit[tenant] = limit_room[tenant] > room_t'(1) && (reserve_room[tenant] > room_t'(1)
-          ? reserve_fit_short[tenant] : pool_after > room_t'(take_if_push[tenant]));
-    end
-  end
-
-  // Shared entries taken by the conversions, for each outcome of the push
-  function automatic logic [RankWidth-1:0] taken_by(room_t count, room_t free_shared);
-    room_t available;
-    available = free_shared > room_t'(0) ? free_shared : room_t'(0);
-    return RankWidth'(count < available ? count : available);
-  endfunction
-
-  (* keep *)logic [RankWidth-1:0] convert_shared_stay;
-  (* keep *)logic [RankWidth-1:0] convert_shared_taken;
-  (* keep *)logic [RankWidth-1:0] convert_shared_joined;
-
-  assign convert_shared_stay   = taken_by(room_t'(candidates), shared_free_view);
-  assign convert_shared_taken  = taken_by(room_t'(candidates), shared_free_view - room_t'(1));
-  assign convert_shared_joined = taken_by(room_t'(candidates) + room_t'(1), shared_free_view);
-
-  // XOFF TERMS
-  // xoff uses the settings of the register block as they are now.
-  room_t [Tenants-1:0] limit_room_now;
-  room_t [Tenants-1:0] reserve_room_now;
-  room_t               shared_free_now;
-  (* keep *)logic  [Tenants-1:0] xoff_stay;
-  (* keep *)logic  [Tenants-1:0] xoff_shared;
-  (* keep *)logic  [Tenants-1:0] xoff_headroom;
-  (* keep *)logic  [Tenants-1:0] xoff_pushed;
-
-  // With level = XOFF_LEVEL + headroom keys, xoff is high when the limit room
-  // is at most the level, or when both the free shared entries and the free
-  // shared entries plus the reserve room are, which is the pooled room without
-  // its floor at zero.
-  function automatic logic xoff_of(room_t limit_left, room_t reserve_left, room_t free_shared,
-                                   room_t level);
-    return limit_left <= level || (free_shared <= level && free_shared + reserve_left <= level);
-  endfunction
-
-  always_comb begin
-    shared_free_now = pool_now - room_t'(shared_used_early);
-    for (int tenant = 0; tenant < Tenants; tenant++) begin
-      room_t level;
-      level = room_t'(regs_tenant_cfg[tenant].xoff_level) + room_t'(headroom_total_early[tenant]);
-      limit_room_now[tenant] = room_t'(regs_tenant_cfg[tenant].limit)
-          - room_t'(occupancy_early[tenant]);
-      reserve_room_now[tenant] = room_t'(regs_tenant_cfg[tenant].reserve)
-          - room_t'(occupancy_early[tenant]);
-      xoff_stay[tenant] =
-          xoff_of(limit_room_now[tenant], reserve_room_now[tenant], shared_free_now, level);
-      xoff_shared[tenant] = xoff_of(limit_room_now[tenant], reserve_room_now[tenant],
-                                    shared_free_now - room_t'(1), level);
-      xoff_headroom[tenant] = xoff_of(limit_room_now[tenant], reserve_room_now[tenant],
-                                      shared_free_now, level + room_t'(1));
-      xoff_pushed[tenant] = xoff_of(
-        limit_room_now[tenant] - room_t'(1),
-        reserve_room_now[tenant] - room_t'(1),
-        shared_free_now - room_t'(take_if_push[tenant]),
-        level
-      );
-    end
-  end
-
-  // Free shared entries for the register block
-  function automatic logic [BudgetWidth-1:0] clamp_count(room_t value);
-    return value > room_t'(0) ? BudgetWidth'(value) : '0;
-  endfunction
-
-  (* keep *)logic [BudgetWidth-1:0] shared_free_stay;
-  (* keep *)logic [BudgetWidth-1:0] shared_free_taken;
-
-  assign shared_free_stay  = clamp_count(shared_free_now);
-  assign shared_free_taken = clamp_count(shared_free_now - room_t'(1));
-
-  // PUSH OUTCOMES
-  // The push selects among the terms above. A headroom push of a tenant at or
-  // above its reserve adds a shared candidate, which moves every later tenant
-  // one place back.
-  logic [Tenants-1:0] push_ordinary;
-  logic [Tenants-1:0] push_headroom;
-  logic [Sources-1:0] push_source_headroom;
-  logic               shared_take;
-  logic               candidate_join;
-  logic               pool_short;
-  logic [Tenants-1:0] rank_short;
-
-  always_comb begin
-    push_ordinary = ig_kb_tenant_push_ig1 & {Tenants{!push_headroom_ig1}};
-    push_headroom = ig_kb_tenant_push_ig1 & {Tenants{push_headroom_ig1}};
-    for (int source = 0; source < Sources; source++) begin
-      push_source_headroom[source] = push_ig1 && push_headroom_ig1
-          && push_source_ig1 == SourceWidth'(source);
-    end
-    shared_take    = |(push_ordinary & take_if_push);
-    candidate_join = |(push_headroom & new_candidate);
-    pool_short     = shared_take || candidate_join;
-    for (int tenant = 0; tenant < Tenants; tenant++) begin
-      rank_short[tenant] = shared_take ||
-          (push_headroom & new_candidate & ahead_mask(tenant)) != '0;
-    end
-  end
-
-  // NEXT FLAGS
-  logic [  Tenants-1:0]                  convert_next;
-  logic [  Tenants-1:0][SourceWidth-1:0] convert_source_next;
-  logic [RankWidth-1:0]                  convert_shared_next;
-  logic [  Tenants-1:0]                  ordinary_ok_next;
-  logic [  Sources-1:0]                  headroom_free_next;
-  logic [  Tenants-1:0]                  xoff_next;
-  logic [  Tenants-1:0]                  empty_next;
-  logic [  Tenants-1:0]                  reserve_ok_next;
-
-  always_comb begin
-    for (int tenant = 0; tenant < Tenants; tenant++) begin
-      reserve_ok_next[tenant] = shared_take ? reserve_fit_short[tenant] : reserve_fit[tenant];
-      convert_next[tenant] = limit_fit[tenant]
-          && (headroom_held_early[tenant] || push_headroom[tenant])
-          && (below_reserve[tenant] ? reserve_ok_next[tenant]
-          : (rank_short[tenant] ? rank_fit_short[tenant] : rank_fit[tenant]));
-      // The lowest source with a headroom key, counting this cycle's push
-      convert_source_next[tenant] = '0;
-      for (int source = Sources - 1; source >= 0; source--) begin
-        if (headroom_early[tenant][source] != '0
-            || (push_headroom[tenant] && push_source_headroom[source])) begin
-          convert_source_next[tenant] = SourceWidth'(source);
-        end
-      end
-      if (ig_kb_tenant_push_ig1[tenant]) begin
-        ordinary_ok_next[tenant] = !push_headroom_ig1 && own_fit[tenant];
-        xoff_next[tenant] = push_headroom_ig1 ? xoff_headroom[tenant] : xoff_pushed[tenant];
-      end else begin
-        ordinary_ok_next[tenant] = !headroom_held_early[tenant] && limit_fit[tenant]
-            && (below_reserve[tenant] ? reserve_ok_next[tenant]
-            : (pool_short ? pool_fit_short : pool_fit));
-        xoff_next[tenant] = shared_take ? xoff_shared[tenant] : xoff_stay[tenant];
-      end
-      empty_next[tenant] = !ig_kb_tenant_push_ig1[tenant] && occupancy_zero_early[tenant]
-          && !headroom_held_early[tenant];
-    end
-    if (shared_take) begin
-      convert_shared_next = convert_shared_taken;
-    end else if (candidate_join) begin
-      convert_shared_next = convert_shared_joined;
-    end else begin
-      convert_shared_next = convert_shared_stay;
-    end
-    for (int source = 0; source < Sources; source++) begin
-      headroom_free_next[source] = push_source_headroom[source]
-          ? source_headroom_early[source] < HeadroomWidth'(HeadroomPerSource - 1)
-          : source_headroom_early[source] < HeadroomWidth'(HeadroomPerSource);
-    end
-  end
-
-  // BUDGET REGISTERS
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      occupancy_q       <= '0;
-      headroom_q        <= '0;
-      source_headroom_q <= '0;
-      shared_used_q     <= '0;
-      convert_q         <= '0;
-      convert_source_q  <= '0;
-      convert_shared_q  <= '0;
-    end else begin
-      for (int tenant = 0; tenant < Tenants; tenant++) begin
-        occupancy_q[tenant] <= push_ordinary[tenant] ? occupancy_pushed[tenant]
-            : occupancy_early[tenant];
-        for (int source = 0; source < Sources; source++) begin
-          headroom_q[tenant][source] <= headroom_early[tenant][source]
-              + HeadroomWidth'(push_headroom[tenant] && push_source_headroom[source]);
-        end
-      end
-      for (int source = 0; source < Sources; source++) begin
-        source_headroom_q[source] <= source_headroom_early[source]
-            + HeadroomWidth'(push_source_headroom[source]);
-      end
-      shared_used_q    <= shared_used_early + CountWidth'(shared_take);
-      convert_q        <= convert_next;
-      convert_source_q <= convert_source_next;
-      convert_shared_q <= convert_shared_next;
-    end
-  end
-
-  // FLAGS
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      kb_ig_ordinary_ok   <= '0;
-      kb_ig_headroom_free <= '0;
-      key_xoff            <= '0;
-      kb_regs_empty       <= '1;
-      kb_regs_shared_free <= BudgetWidth'(ReserveSumMax - Tenants * DefaultReserve);
-    end else begin
-      kb_ig_ordinary_ok   <= ordinary_ok_next;
-      kb_ig_headroom_free <= headroom_free_next;
-      key_xoff            <= xoff_next;
-      kb_regs_empty       <= empty_next;
-      kb_regs_shared_free <= shared_take ? shared_free_taken : shared_free_stay;
-    end
-  end
+  // BUDGET
+  pac_key_budget u_budget (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .regs_tenant_cfg      (regs_tenant_cfg),
+      .regs_kb_reserve_sum  (regs_kb_reserve_sum),
+      .push_ig1             (push_ig1),
+      .push_source_ig1      (push_source_ig1),
+      .push_headroom_ig1    (push_headroom_ig1),
+      .ig_kb_tenant_push_ig1(ig_kb_tenant_push_ig1),
+      .release_rb0          (release_rb0),
+      .tenant_rb0           (tenant_rb0),
+      .source_rb0           (source_rb0),
+      .release_headroom_rb0 (release_headroom_rb0),
+      .kb_ig_ordinary_ok    (kb_ig_ordinary_ok),
+      .kb_ig_headroom_free  (kb_ig_headroom_free),
+      .key_xoff             (key_xoff),
+      .kb_regs_empty        (kb_regs_empty),
+      .kb_regs_shared_free  (kb_regs_shared_free),
+      .kb_regs_headroom_held(kb_regs_headroom_held)
+  );
 
   // SC1 KEY READ
   pac_pass_kind_e                   kind_sc1;
@@ -717,6 +325,24 @@ module pac_key_buffer
       generation_q[entry_sc1] <= generation_sc1;
     end
   end
+
+  // PASS HEADROOM BITS
+  // Headroom bit of each pass, read at SC1 and delayed to its completion. A read of
+  // the entry at RB0 would sit in front of the whole budget update of the release,
+  // which misses the clock. The pipeline from KS0 to RB0 never stalls, so the bit
+  // arrives with the completion of its own pass. The checker holds the latency.
+  logic [PipeLatency:0] pass_headroom_q;  // index 0 at KS0, PipeLatency at RB0
+
+  always_ff @(posedge clk) begin
+    if (pass_sc1) begin
+      pass_headroom_q[0] <= headroom_key_q[entry_sc1];
+    end
+    for (int stage = 1; stage <= PipeLatency; stage++) begin
+      pass_headroom_q[stage] <= pass_headroom_q[stage-1];
+    end
+  end
+
+  assign release_headroom_rb0 = pass_headroom_q[PipeLatency];
 
   // KEY AND CONTEXT STORAGE
   logic [StoredKeyWidth-1:0] key_read_ks0;

@@ -26,6 +26,7 @@ module pac_regs
     input  logic                                          s_axil_rready,
     output logic                                          irq,
     output pac_tenant_cfg_t [           Tenants-1:0]      regs_tenant_cfg,
+    output logic            [       BudgetWidth-1:0]      regs_kb_reserve_sum,
     output pac_epoch_cfg_t  [           Tenants-1:0][1:0] regs_epoch_cfg,
     output logic            [           Tenants-1:0]      regs_active_epoch,
     output logic            [          GapWidth-1:0]      regs_update_gap,
@@ -35,6 +36,7 @@ module pac_regs
     input  logic            [           Tenants-1:0]      sched_regs_flip_done,
     input  logic            [           Tenants-1:0]      kb_regs_empty,
     input  logic            [       BudgetWidth-1:0]      kb_regs_shared_free,
+    input  logic            [       BudgetWidth-1:0]      kb_regs_headroom_held,
     input  logic            [           Tenants-1:0]      key_xoff,
     input  pac_complete_t                                 bm_complete_rb0,
     input  logic            [           ErrBits-1:0]      upd_regs_error,
@@ -385,10 +387,12 @@ module pac_regs
         && write_buffer.reserve != regs_tenant_cfg[write_tenant_wr1].reserve
         && !kb_regs_empty[write_tenant_wr1];
     // A raise must leave room for the keys that take a shared entry before admission
-    // sees the larger reserve, one a cycle for three cycles, and for one more admitted
-    // in the cycle the free count takes to arrive here.
+    // sees the larger reserve. Every held headroom key can convert, one admission a
+    // cycle can take an entry for three cycles, and one more can come in the cycle the
+    // counts take to arrive here.
     reserve_short_error_wr1 = write_address_q.name == RegBuffer && reserve_raise_wr1 != '0
-        && int'(reserve_raise_wr1) + ReserveRaiseMargin > int'(kb_regs_shared_free);
+        && int'(reserve_raise_wr1) + int'(kb_regs_headroom_held) + ReserveRaiseMargin
+        > int'(kb_regs_shared_free);
   end
 
   assign write_error_wr1 = write_static_error_wr1 || reserve_sum_error_wr1 || region_end_error_wr1
@@ -427,6 +431,9 @@ module pac_regs
       end
     end
   end
+
+  // A committed sum never passes ReserveSumMax, so the key buffer takes the low bits.
+  assign regs_kb_reserve_sum = BudgetWidth'(reserve_sum_q);
 
   for (genvar tenant = 0; tenant < Tenants; tenant++) begin : g_tenant_cfg
     logic commit_tenant_wr1;

@@ -85,6 +85,8 @@ module pac_top
   logic            [Tenants-1:0]         ig_regs_stall;
   logic            [Tenants-1:0]         kb_regs_empty;
   logic            [BudgetWidth-1:0]     kb_regs_shared_free;
+  logic            [BudgetWidth-1:0]     kb_regs_headroom_held;
+  logic            [BudgetWidth-1:0]     regs_kb_reserve_sum;
 
   // SCHEDULER
   logic            [Tenants-1:0]         kb_sched_ready_nonempty;
@@ -144,6 +146,7 @@ module pac_top
     .clk                       (clk),
     .rst_n                     (rst_n_sync),
     .regs_tenant_cfg           (regs_tenant_cfg),
+    .regs_kb_reserve_sum       (regs_kb_reserve_sum),
     .ig_kb_push_ig1            (ig_kb_push_ig1),
     .ig_kb_key_ig1             (ig_kb_key_ig1),
     .ig_kb_tenant_push_ig1     (ig_kb_tenant_push_ig1),
@@ -159,7 +162,8 @@ module pac_top
     .kb_ks_pass_ks0            (kb_ks_pass_ks0),
     .bm_complete_rb0           (bm_complete_rb0),
     .kb_regs_empty             (kb_regs_empty),
-    .kb_regs_shared_free       (kb_regs_shared_free)
+    .kb_regs_shared_free       (kb_regs_shared_free),
+    .kb_regs_headroom_held     (kb_regs_headroom_held)
   );
 
   // PASS SCHEDULER
@@ -305,6 +309,7 @@ module pac_top
     .s_axil_rready             (s_axil_rready),
     .irq                       (irq),
     .regs_tenant_cfg           (regs_tenant_cfg),
+    .regs_kb_reserve_sum       (regs_kb_reserve_sum),
     .regs_epoch_cfg            (regs_epoch_cfg),
     .regs_active_epoch         (regs_active_epoch),
     .regs_update_gap           (regs_update_gap),
@@ -314,6 +319,7 @@ module pac_top
     .sched_regs_flip_done      (sched_regs_flip_done),
     .kb_regs_empty             (kb_regs_empty),
     .kb_regs_shared_free       (kb_regs_shared_free),
+    .kb_regs_headroom_held     (kb_regs_headroom_held),
     .key_xoff                  (key_xoff),
     .bm_complete_rb0           (bm_complete_rb0),
     .upd_regs_error            (upd_regs_error),

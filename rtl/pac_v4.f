@@ -5,6 +5,7 @@ rtl/common/pac_rr_arbiter.sv
 rtl/common/pac_ram_sp.sv
 rtl/common/pac_ram_1r1w.sv
 rtl/pac_ingress.sv
+rtl/pac_key_budget.sv
 rtl/pac_key_buffer.sv
 rtl/pac_pass_sched.sv
 rtl/pac_key_select.sv

@@ -2,6 +2,7 @@ rtl/checkers/pac_bucket_match_checker.sv
 rtl/checkers/pac_counters_checker.sv
 rtl/checkers/pac_index_stage_checker.sv
 rtl/checkers/pac_ingress_checker.sv
+rtl/checkers/pac_key_budget_checker.sv
 rtl/checkers/pac_key_buffer_checker.sv
 rtl/checkers/pac_key_select_checker.sv
 rtl/checkers/pac_pass_sched_checker.sv

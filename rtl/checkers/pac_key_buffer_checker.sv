@@ -20,6 +20,7 @@ module pac_key_buffer_checker
     input pac_complete_t bm_complete_rb0,
     input logic [Tenants-1:0] kb_regs_empty,
     input logic [BudgetWidth-1:0] kb_regs_shared_free,
+    input logic [BudgetWidth-1:0] kb_regs_headroom_held,
     input logic [EntryWidth-1:0] alloc_entry_ig1,
     input logic [EntryWidth:0] fresh_q,
     input logic fresh_available,
@@ -30,6 +31,7 @@ module pac_key_buffer_checker
     input logic [EntryWidth-1:0] entry_rb0,
     input logic [TenantWidth-1:0] tenant_rb0,
     input logic [SourceWidth-1:0] source_rb0,
+    input logic release_headroom_rb0,
     input logic pop_sc0,
     input logic [EntryWidth-1:0] pop_entry_sc0,
     input logic [2*Tenants-1:0][EntryWidth:0] list_count_q,
@@ -55,6 +57,7 @@ module pac_key_buffer_checker
   localparam int SumWidth = 16;
   localparam int HeadroomWidth = $clog2(HeadroomPerSource + 1);
   localparam int History = BudgetCutDelay + 1;
+  localparam int PipeLatency = Ks0ToIx0 + Ix0ToBk0 + Bk0ToRb0;  // KS0 to RB0
 
   typedef logic signed [SumWidth-1:0] sum_t;
 
@@ -322,6 +325,51 @@ module pac_key_buffer_checker
   assert property (release_rb0 |-> headroom_key_q[entry_rb0] == shadow_headroom[entry_rb0])
   else $error("entry %0d released with the wrong kind", entry_rb0);
 
+  a_headroom_kind_released :
+  assert property (release_rb0 |-> release_headroom_rb0 == shadow_headroom[entry_rb0])
+  else $error("entry %0d released with the headroom bit of another pass", entry_rb0);
+
+  // COMPLETION LATENCY
+  // The headroom bit of a release comes from a delay line of PipeLatency cycles, so
+  // every pass at KS0 must complete exactly that much later. Passes issued before a
+  // reset are not followed.
+  logic [$clog2(PipeLatency+1)-1:0] settled_cycles;
+  logic                             pass_ks0;
+
+  assign pass_ks0 = kb_ks_pass_ks0.kind == PassFirst || kb_ks_pass_ks0.kind == PassNext;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled_cycles <= '0;
+    end else if (settled_cycles != $bits(settled_cycles)'(PipeLatency)) begin
+      settled_cycles <= settled_cycles + 1'b1;
+    end
+  end
+
+  a_completion_latency :
+  assert property (settled_cycles == $bits(
+      settled_cycles
+  )'(PipeLatency) |-> bm_complete_rb0.valid == $past(
+      pass_ks0, PipeLatency
+  ))
+  else $error("completion not %0d cycles after its pass at KS0", PipeLatency);
+
+  a_completion_entry :
+  assert property (settled_cycles == $bits(
+      settled_cycles
+  )'(PipeLatency) && bm_complete_rb0.valid |-> entry_rb0 == $past(
+      kb_ks_pass_ks0.entry, PipeLatency
+  ))
+  else
+    $error(
+        "completion of entry %0d, but entry %0d was issued %0d cycles before",
+        entry_rb0,
+        $past(
+            kb_ks_pass_ks0.entry, PipeLatency
+        ),
+        PipeLatency
+    );
+
   // COUNTS
   logic [CountWidth-1:0] free_entries;
 
@@ -496,8 +544,12 @@ module pac_key_buffer_checker
       $error(
           "tenant %0d conversion %b, expected %b",
           tenant,
-          $sampled(convert_q[tenant]),
-          $sampled(convert_expected[tenant])
+          $sampled(
+              convert_q[tenant]
+          ),
+          $sampled(
+              convert_expected[tenant]
+          )
       );
 
     a_convert_source_held :
@@ -532,9 +584,6 @@ module pac_key_buffer_checker
   end
 
   // PASS OUTPUT
-  logic pass_ks0;
-
-  assign pass_ks0 = kb_ks_pass_ks0.kind == PassFirst || kb_ks_pass_ks0.kind == PassNext;
 
   a_pass_follows_grant :
   assert property (active_history == '1 |-> kb_ks_pass_ks0.kind == kind_history[GrantToKs0-1])
@@ -627,4 +676,14 @@ module pac_key_buffer_checker
 
 endmodule
 
-bind pac_key_buffer pac_key_buffer_checker u_checker (.*);
+// The budget state sits in the budget unit, so it is connected by name.
+bind pac_key_buffer pac_key_buffer_checker u_checker (
+    .occupancy_q      (u_budget.occupancy_q),
+    .headroom_q       (u_budget.headroom_q),
+    .source_headroom_q(u_budget.source_headroom_q),
+    .shared_used_q    (u_budget.shared_used_q),
+    .convert_q        (u_budget.convert_q),
+    .convert_source_q (u_budget.convert_source_q),
+    .convert_shared_q (u_budget.convert_shared_q),
+    .*
+);

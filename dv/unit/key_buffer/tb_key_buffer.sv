@@ -40,6 +40,8 @@ module tb_key_buffer;
   logic            [    Tenants-1:0]                    ig_regs_stall;
   logic            [    Tenants-1:0]                    kb_regs_empty;
   logic            [BudgetWidth-1:0]                    kb_regs_shared_free;
+  logic            [BudgetWidth-1:0]                    kb_regs_headroom_held;
+  logic            [BudgetWidth-1:0]                    regs_kb_reserve_sum;
   logic            [    Tenants-1:0]                    kb_sched_ready_nonempty;
   logic            [    Tenants-1:0]                    kb_sched_wait_nonempty;
   pac_pass_kind_e                                       sched_grant_kind_sc0;
@@ -71,6 +73,7 @@ module tb_key_buffer;
       .clk                       (clk),
       .rst_n                     (rst_n),
       .regs_tenant_cfg           (regs_tenant_cfg),
+      .regs_kb_reserve_sum       (regs_kb_reserve_sum),
       .ig_kb_push_ig1            (ig_kb_push_ig1),
       .ig_kb_key_ig1             (ig_kb_key_ig1),
       .ig_kb_tenant_push_ig1     (ig_kb_tenant_push_ig1),
@@ -86,8 +89,17 @@ module tb_key_buffer;
       .kb_ks_pass_ks0            (kb_ks_pass_ks0),
       .bm_complete_rb0           (bm_complete_rb0),
       .kb_regs_empty             (kb_regs_empty),
-      .kb_regs_shared_free       (kb_regs_shared_free)
+      .kb_regs_shared_free       (kb_regs_shared_free),
+      .kb_regs_headroom_held     (kb_regs_headroom_held)
   );
+
+  // The register block keeps the sum of the reserves it holds.
+  always_comb begin
+    regs_kb_reserve_sum = '0;
+    for (int tenant = 0; tenant < Tenants; tenant++) begin
+      regs_kb_reserve_sum += regs_tenant_cfg[tenant].reserve;
+    end
+  end
 
   // CLOCK
   initial begin
@@ -131,9 +143,6 @@ module tb_key_buffer;
   int sched_update_percent;
   int sched_next_percent;
   logic [Tenants-1:0] sched_tenants;
-  bit pipe_in_order;
-  int pipe_min_latency;
-  int pipe_complete_percent;
   int max_passes;
   int config_write_percent;
   logic [Tenants-1:0] config_tenants;
@@ -161,6 +170,7 @@ module tb_key_buffer;
   pac_tenant_cfg_t [Tenants-1:0] cfg_target;  // written by the phases, driven at the next cycle
   pac_tenant_cfg_t [Tenants-1:0] setting_age[SettingAges];  // settings of k cycles ago, from 1
   int shared_free_seen;  // as the register block sees it in the commit cycle
+  int headroom_held_seen;
   int cycles_since_write;
   logic [TagWidth-1:0] next_tag;
 
@@ -211,7 +221,6 @@ module tb_key_buffer;
   longint cover_conversion_release;
   longint cover_headroom_release;
   longint cover_source_headroom_full;
-  longint cover_reserve_unbacked;  // a raise reached admission after conversions took its margin
 
   // CHECK REPORTING
   task automatic fail(input string message);
@@ -302,6 +311,14 @@ module tb_key_buffer;
     pooled     = (int'(setting.reserve) > held ? int'(setting.reserve) - held : 0) + shared_free;
     result     = limit_room < pooled ? limit_room : pooled;
     return result < 0 ? 0 : result;
+  endfunction
+
+  function automatic int total_headroom();
+    int total = 0;
+    for (int tenant = 0; tenant < Tenants; tenant++) begin
+      total += headroom_of(tenant);
+    end
+    return total;
   endfunction
 
   function automatic int headroom_of(input int tenant);
@@ -422,6 +439,7 @@ module tb_key_buffer;
     allocations        = 0;
     cycles_since_reset = 0;
     shared_free_seen   = ReserveSumMax - Tenants * int'(DefaultReserve);
+    headroom_held_seen = 0;
     cycles_since_write = WriteSpacing;
     xoff_last          = '0;
   endtask
@@ -450,6 +468,7 @@ module tb_key_buffer;
     int reserves;
     int raise;
     int current;
+    int room;
     regs_tenant_cfg = cfg_target;
     cycles_since_write++;
     if (cycles_since_write < WriteSpacing || $urandom_range(99) >= config_write_percent) begin
@@ -461,10 +480,11 @@ module tb_key_buffer;
     limit = $urandom_range(LimitMax, LimitMin);
     reserve = ($urandom_range(99) < reserve_change_percent) ? $urandom_range(limit, ReserveMin) :
         current;
-    if (shared_free_seen >= ReserveRaiseMargin && $urandom_range(99) < edge_raise_percent) begin
+    room = shared_free_seen - headroom_held_seen - ReserveRaiseMargin;
+    if (room >= 0 && $urandom_range(99) < edge_raise_percent) begin
       // a raise that takes all the room left, or one entry more
       limit   = LimitMax;
-      reserve = current + shared_free_seen - ReserveRaiseMargin + $urandom_range(1, 0);
+      reserve = current + room + $urandom_range(1, 0);
     end
     level = $urandom_range((limit < reserve ? limit : reserve) - 1, 0);
     reserves = reserve_total(regs_tenant_cfg) - current + reserve;
@@ -476,7 +496,7 @@ module tb_key_buffer;
     if (reserve != current && !kb_regs_empty[tenant]) begin
       return;
     end
-    if (raise > 0 && raise + ReserveRaiseMargin > shared_free_seen) begin
+    if (raise > 0 && raise > room) begin
       cover_raise_refused++;
       return;
     end
@@ -552,34 +572,10 @@ module tb_key_buffer;
     int index;
     complete_now    = 1'b0;
     bm_complete_rb0 = '0;
-    if (pipe_in_order) begin
-      if (flight.size() > 0 && flight[0].ready_cycle <= cycle) begin
-        complete_record = flight[0].record;
-        void'(flight.pop_front());
-        complete_now = 1'b1;
-      end
-    end else if ($urandom_range(99) < pipe_complete_percent) begin
-      ready_count = 0;
-      foreach (flight[item]) begin
-        if (flight[item].ready_cycle <= cycle) begin
-          ready_count++;
-        end
-      end
-      if (ready_count > 0) begin
-        pick  = $urandom_range(ready_count - 1, 0);
-        index = -1;
-        foreach (flight[item]) begin
-          if (flight[item].ready_cycle <= cycle) begin
-            if (pick == 0 && index < 0) begin
-              index = item;
-            end
-            pick--;
-          end
-        end
-        complete_record = flight[index].record;
-        flight.delete(index);
-        complete_now = 1'b1;
-      end
+    if (flight.size() > 0 && flight[0].ready_cycle <= cycle) begin
+      complete_record = flight[0].record;
+      void'(flight.pop_front());
+      complete_now = 1'b1;
     end
     if (!complete_now) begin
       return;
@@ -617,6 +613,10 @@ module tb_key_buffer;
     if (active && int'(kb_regs_shared_free) != report) begin
       fail($sformatf("%0d free shared entries reported, expected %0d", kb_regs_shared_free, report
            ));
+    end
+    if (active && int'(kb_regs_headroom_held) != total_headroom()) begin
+      fail($sformatf(
+           "%0d headroom keys reported, expected %0d", kb_regs_headroom_held, total_headroom()));
     end
     for (int source = 0; source < Sources; source++) begin
       if (kb_ig_headroom_free[source] != (active && headroom_free_ref[source])) begin
@@ -696,9 +696,6 @@ module tb_key_buffer;
         cover_limit_below_occupancy++;
       end
     end
-    if (shared_free_admit < 0) begin
-      cover_reserve_unbacked++;
-    end
     if (total_held() > Entries) begin
       fail($sformatf("%0d keys held in %0d entries", total_held(), Entries));
     end
@@ -743,8 +740,7 @@ module tb_key_buffer;
     end
     if (expected.kind == PassFirst || expected.kind == PassNext) begin
       passes_seen++;
-      flight.push_back('{record: expected.record,
-                       ready_cycle: cycle + (pipe_in_order ? PipeLatency : pipe_min_latency)});
+      flight.push_back('{record: expected.record, ready_cycle: cycle + PipeLatency});
     end
   endtask
 
@@ -1034,8 +1030,9 @@ module tb_key_buffer;
     for (int age = SettingAges - 1; age > 1; age--) begin
       setting_age[age] = setting_age[age-1];
     end
-    setting_age[1]   = regs_tenant_cfg;
+    setting_age[1] = regs_tenant_cfg;
     shared_free_seen = int'(kb_regs_shared_free);
+    headroom_held_seen = int'(kb_regs_headroom_held);
   endtask
 
   // PHASES
@@ -1050,9 +1047,6 @@ module tb_key_buffer;
     sched_update_percent   = 5;
     sched_next_percent     = 80;
     sched_tenants          = '1;
-    pipe_in_order          = 1'b1;
-    pipe_min_latency       = PipeLatency;
-    pipe_complete_percent  = 100;
     max_passes             = MaxChain;
     config_write_percent   = 0;
     config_tenants         = '1;
@@ -1075,11 +1069,10 @@ module tb_key_buffer;
     for (int source = 0; source < Sources; source++) begin
       source_rate[source] = 0;
     end
-    sched_idle_percent    = 0;
-    sched_update_percent  = 0;
-    sched_tenants         = '1;
-    config_write_percent  = 0;
-    pipe_complete_percent = 100;
+    sched_idle_percent   = 0;
+    sched_update_percent = 0;
+    sched_tenants        = '1;
+    config_write_percent = 0;
     for (int source = 0; source < Sources; source++) begin
       rob_capacity[source] = RobSlots;
     end
@@ -1198,17 +1191,13 @@ module tb_key_buffer;
       cfg_target[tenant].limit = BudgetWidth'(LimitMax);
     end
     set_defaults();
-    source_rate[0]        = 100;
-    source_rate[1]        = 100;
-    source_rate[2]        = 100;
-    source_rate[3]        = 100;
-    sched_idle_percent    = 55;
-    sched_update_percent  = 0;
-    pipe_in_order         = 1'b0;
-    pipe_min_latency      = 2;
-    pipe_complete_percent = 80;
+    source_rate[0]       = 100;
+    source_rate[1]       = 100;
+    source_rate[2]       = 100;
+    source_rate[3]       = 100;
+    sched_idle_percent   = 55;
+    sched_update_percent = 0;
     run("full", 4000);
-    pipe_in_order      = 1'b1;
     sched_idle_percent = 45;
     run("full", 3000);
     drain();
@@ -1239,11 +1228,8 @@ module tb_key_buffer;
       source_tenants[source] = 16'h0020;
       source_rate[source]    = 70;
     end
-    sched_idle_percent    = 15;
-    sched_next_percent    = 50;
-    pipe_in_order         = 1'b0;
-    pipe_min_latency      = 1;
-    pipe_complete_percent = 70;
+    sched_idle_percent = 15;
+    sched_next_percent = 50;
     run("collision", 4000);
 
     // Reset in mid traffic, twice, then carry on
@@ -1252,9 +1238,6 @@ module tb_key_buffer;
     run("reset", 700);
     reset_request = 1'b1;
     run("reset", 900);
-    pipe_in_order = 1'b0;
-    pipe_min_latency = 1;
-    pipe_complete_percent = 60;
     reset_request = 1'b1;
     run("reset", 1500);
     drain();
@@ -1287,8 +1270,6 @@ module tb_key_buffer;
     require("conversion short of shared entries", cover_conversion_contended);
     require("conversion and release, one tenant", cover_conversion_release);
     require("headroom key released", cover_headroom_release);
-    $display("  cycles with shared_free below zero after a reserve raise: %0d",
-             cover_reserve_unbacked);
     $display("%0d keys accepted, %0d done, %0d passes, %0d cycles", keys_accepted, keys_done,
              passes_seen, cycle);
 

@@ -81,6 +81,14 @@ module tb_key_buffer_headroom;
       .clk                       (clk),
       .rst_n                     (rst_n),
       .regs_tenant_cfg           (regs_tenant_cfg),
+      .regs_kb_reserve_sum       (BudgetWidth'(
+          regs_tenant_cfg[0].reserve + regs_tenant_cfg[1].reserve + regs_tenant_cfg[2].reserve
+          + regs_tenant_cfg[3].reserve + regs_tenant_cfg[4].reserve + regs_tenant_cfg[5].reserve
+          + regs_tenant_cfg[6].reserve + regs_tenant_cfg[7].reserve + regs_tenant_cfg[8].reserve
+          + regs_tenant_cfg[9].reserve + regs_tenant_cfg[10].reserve + regs_tenant_cfg[11].reserve
+          + regs_tenant_cfg[12].reserve + regs_tenant_cfg[13].reserve + regs_tenant_cfg[14].reserve
+          + regs_tenant_cfg[15].reserve
+      )),
       .ig_kb_push_ig1            (ig_kb_push_ig1),
       .ig_kb_key_ig1             (ig_kb_key_ig1),
       .ig_kb_tenant_push_ig1     (ig_kb_tenant_push_ig1),
@@ -96,7 +104,8 @@ module tb_key_buffer_headroom;
       .kb_ks_pass_ks0            (kb_ks_pass_ks0),
       .bm_complete_rb0           (bm_complete_rb0),
       .kb_regs_empty             (kb_regs_empty),
-      .kb_regs_shared_free       (kb_regs_shared_free)
+      .kb_regs_shared_free       (kb_regs_shared_free),
+      .kb_regs_headroom_held     ()
   );
 
   // CLOCK
@@ -190,6 +199,7 @@ module tb_key_buffer_headroom;
   int tally_source[Sources];
   int budget_admit[Tenants];
   int budget_convert[Tenants];
+  bit order_denied;  // a conversion held back by lower tenants taking the free shared entries
 
   // Per-cycle judgement, merged over the surviving hypotheses
   logic [Sources-1:0] admissible_seen;
@@ -207,9 +217,6 @@ module tb_key_buffer_headroom;
   int sched_update_percent;
   int sched_next_percent;
   logic [Tenants-1:0] sched_tenants;
-  bit pipe_in_order;
-  int pipe_min_latency;
-  int pipe_complete_percent;
   int max_passes;
   int config_write_percent;
   logic [Tenants-1:0] config_tenants;  // BUFFER writes go to these tenants
@@ -248,6 +255,8 @@ module tb_key_buffer_headroom;
   int cover_reserve_raise_xoff;
   int cover_reset_with_keys;
   int cover_several_sources_headroom;
+  int cover_conversions_together;
+  int cover_conversion_order;
 
   // CHECK REPORTING
   task automatic fail(input string message);
@@ -331,18 +340,42 @@ module tb_key_buffer_headroom;
     return result < 0 ? 0 : result;
   endfunction
 
-  task automatic fill_budgets(input hypothesis h);
+  // Conversions go first, in tenant order. A tenant at or above its reserve takes one free shared
+  // entry, so a later tenant sees the pool less the entries taken before it, and admission sees the
+  // counts after all of them.
+  task automatic fill_budgets(input hypothesis h, output logic [Tenants-1:0] convert);
     int free_admit;
-    int free_convert;
+    int pool;
+    int pool_start;
+    int occ_start[Tenants];
     pac_tenant_cfg_t [Tenants-1:0] convert_cfg;
     tally(h);
     convert_cfg = h.current_conversion ? cfg_history[0] : cfg_history[CutDelay];
+
+    // Conversions
+    pool_start = shared_free_of(convert_cfg);
+    pool = pool_start;
+    convert = '0;
+    order_denied = 1'b0;
+    for (int tenant = 0; tenant < Tenants; tenant++) begin
+      budget_convert[tenant] = budget_of(tenant, convert_cfg, pool);
+      if (tally_head[tenant] == 0) continue;
+      if (budget_convert[tenant] > 0) begin
+        convert[tenant] = 1'b1;
+        if (tally_occ[tenant] >= int'(convert_cfg[tenant].reserve)) pool--;
+      end else if (pool_start > 0 && tally_occ[tenant] < int'(convert_cfg[tenant].limit)) begin
+        order_denied = 1'b1;
+      end
+    end
+
+    // Admission after the conversions
+    occ_start = tally_occ;
+    for (int tenant = 0; tenant < Tenants; tenant++) tally_occ[tenant] += int'(convert[tenant]);
     free_admit = shared_free_of(cfg_history[CutDelay]);
-    free_convert = shared_free_of(convert_cfg);
     for (int tenant = 0; tenant < Tenants; tenant++) begin
       budget_admit[tenant] = budget_of(tenant, cfg_history[CutDelay], free_admit);
-      budget_convert[tenant] = budget_of(tenant, convert_cfg, free_convert);
     end
+    tally_occ = occ_start;
   endtask
 
   // Flow-off after the events of a cycle, with the settings of that cycle
@@ -537,31 +570,13 @@ module tb_key_buffer_headroom;
     end
   endtask
 
+  // The pipeline from KS0 to RB0 never stalls, so every pass completes in
+  // order, PipeLatency cycles after it left.
   task automatic drive_pipeline();
-    int ready_total;
-    int pick;
-    int index;
     complete_now = 1'b0;
     bm_complete_rb0 = '0;
-    index = -1;
-    if (pipe_in_order) begin
-      if (flight.size() > 0 && flight[0].ready_cycle <= cycle) index = 0;
-    end else if ($urandom_range(99) < pipe_complete_percent) begin
-      ready_total = 0;
-      foreach (flight[item]) if (flight[item].ready_cycle <= cycle) ready_total++;
-      if (ready_total > 0) begin
-        pick = $urandom_range(ready_total - 1, 0);
-        foreach (flight[item]) begin
-          if (flight[item].ready_cycle <= cycle) begin
-            if (pick == 0 && index < 0) index = item;
-            pick--;
-          end
-        end
-      end
-    end
-    if (index < 0) return;
-    complete_item = flight[index];
-    flight.delete(index);
+    if (flight.size() == 0 || flight[0].ready_cycle > cycle) return;
+    complete_item = flight.pop_front();
     complete_now = 1'b1;
     key_passes_left[complete_item.tag]--;
     complete_recirculate = key_passes_left[complete_item.tag] > 0;
@@ -626,7 +641,7 @@ module tb_key_buffer_headroom;
       return;
     end
     flight.push_back('{tag: tag, pass: pass,
-                       ready_cycle: cycle + (pipe_in_order ? PipeLatency : pipe_min_latency)});
+                       ready_cycle: cycle + PipeLatency});
   endtask
 
   // SAMPLE: OUTPUTS THAT FOLLOW THE KEY COUNTS
@@ -657,6 +672,7 @@ module tb_key_buffer_headroom;
   logic [Tenants-1:0] convert_now[$];  // per surviving hypothesis
   logic [Tenants-1:0] last_stall_strict;
   logic [Tenants-1:0] last_stall_loose;
+  bit last_order_denied;
 
   function automatic string judge(input hypothesis h, output logic [Sources-1:0] admissible,
                                   output logic [Tenants-1:0] stall_strict,
@@ -734,17 +750,14 @@ module tb_key_buffer_headroom;
     first = 1'b1;
     first_reason = "";
     foreach (hypotheses[index]) begin
-      fill_budgets(hypotheses[index]);
+      fill_budgets(hypotheses[index], convert);
       reason = judge(hypotheses[index], admissible, stall_strict, stall_loose, flags_agree);
-      convert = '0;
-      for (int tenant = 0; tenant < Tenants; tenant++) begin
-        convert[tenant] = tally_head[tenant] > 0 && budget_convert[tenant] > 0;
-      end
       if (first) begin
         first_reason = reason;
         admissible_seen = admissible;
         last_stall_strict = stall_strict;
         last_stall_loose = stall_loose;
+        last_order_denied = order_denied;
         first = 1'b0;
       end
       if (reason.len() != 0) continue;
@@ -752,6 +765,7 @@ module tb_key_buffer_headroom;
         admissible_seen = admissible;
         last_stall_strict = stall_strict;
         last_stall_loose = stall_loose;
+        last_order_denied = order_denied;
       end
       survivors.push_back(hypotheses[index]);
       converts.push_back(convert);
@@ -765,11 +779,7 @@ module tb_key_buffer_headroom;
       fail($sformatf("admission differs from the rules: %s", first_reason));
       convert_now.delete();
       foreach (hypotheses[index]) begin
-        fill_budgets(hypotheses[index]);
-        convert = '0;
-        for (int tenant = 0; tenant < Tenants; tenant++) begin
-          convert[tenant] = tally_head[tenant] > 0 && budget_convert[tenant] > 0;
-        end
+        fill_budgets(hypotheses[index], convert);
         convert_now.push_back(convert);
       end
       return;
@@ -1041,6 +1051,8 @@ module tb_key_buffer_headroom;
     if (hypotheses.size() == 0) return;
     tally(hypotheses[0]);
     if (ig_regs_stall != '0) cover_stall++;
+    if (convert_now.size() != 0 && $countones(convert_now[0]) > 1) cover_conversions_together++;
+    if (last_order_denied) cover_conversion_order++;
     if (last_stall_strict != last_stall_loose) begin
       if (ig_regs_stall == last_stall_loose) stall_loose_cycles++;
       if (ig_regs_stall == last_stall_strict) stall_strict_cycles++;
@@ -1201,9 +1213,6 @@ module tb_key_buffer_headroom;
     sched_update_percent = 5;
     sched_next_percent = 70;
     sched_tenants = '1;
-    pipe_in_order = 1'b1;
-    pipe_min_latency = PipeLatency;
-    pipe_complete_percent = 100;
     max_passes = MaxChain;
     config_write_percent = 0;
     config_tenants = '0;
@@ -1231,7 +1240,6 @@ module tb_key_buffer_headroom;
     sched_update_percent = 0;
     sched_tenants = '1;
     config_write_percent = 0;
-    pipe_complete_percent = 100;
     for (int source = 0; source < Sources; source++) rob_capacity[source] = 1 << 30;
     for (int count = 0; count < 20000 && idle < 8; count++) begin
       step();
@@ -1330,6 +1338,58 @@ module tb_key_buffer_headroom;
     end
   endtask
 
+  // Tenants 2, 3 and 5 flood every source without honouring xoff while the
+  // scheduler holds them back, so each fills its reserve, part of a shared
+  // pool of 6 and the headroom. A reserve cut of idle tenant 9 then frees a
+  // few shared entries at once, and the conversions share them in tenant
+  // order. Completions afterwards free one entry at a time.
+  localparam logic [Tenants-1:0] CompeteTenants = 16'h002c;
+  localparam int CompeteIdle = 9;
+  localparam int CompeteIdleReserve = 20;
+
+  task automatic compete_test(input int rounds);
+    int reserve;
+    int count;
+    set_defaults();
+    quiet();
+    configure_all_reset();
+    configure(CompeteIdle, CompeteIdleReserve, CompeteIdleReserve, 3);
+    count = 0;
+    for (int tenant = 0; tenant < Tenants; tenant++) begin
+      if (CompeteTenants[tenant] || tenant == CompeteIdle) continue;
+      reserve = count < 6 ? 7 : 6;
+      configure(tenant, reserve, reserve, 3);
+      count++;
+    end
+    for (int tenant = 0; tenant < Tenants; tenant++) begin
+      if (CompeteTenants[tenant]) configure(tenant, 12, 4, 3);
+    end
+
+    for (int round = 0; round < rounds; round++) begin
+      set_defaults();
+      for (int source = 0; source < Sources; source++) begin
+        source_tenants[source] = CompeteTenants;
+        source_rate[source] = 90;
+        source_honours[source] = 1'b0;
+      end
+      sched_tenants = ~CompeteTenants;
+      sched_update_percent = 0;
+      run("compete fill", 300);
+      reserve = CompeteIdleReserve - $urandom_range(7, 2);
+      if (buffer_write_legal(CompeteIdle, CompeteIdleReserve, reserve, 3)) begin
+        write_buffer(CompeteIdle, CompeteIdleReserve, reserve, 3);
+      end else begin
+        fail($sformatf("reserve cut of tenant %0d to %0d refused", CompeteIdle, reserve));
+      end
+      run("compete cut", 40);
+      sched_tenants = '1;
+      sched_idle_percent = 70;
+      run("compete release", 200);
+      drain();
+      configure(CompeteIdle, CompeteIdleReserve, CompeteIdleReserve, 3);
+    end
+  endtask
+
   task automatic require(input string name, input int count);
     $display("  %s: %0d", name, count);
     if (count == 0) fail($sformatf("case never reached: %s", name));
@@ -1395,9 +1455,6 @@ module tb_key_buffer_headroom;
       source_honours[source] = 1'b0;
     end
     sched_idle_percent = 55;
-    pipe_in_order = 1'b0;
-    pipe_min_latency = 2;
-    pipe_complete_percent = 70;
     run("limit", 5000);
 
     // The same tenants, each on a source of its own, senders honour xoff
@@ -1433,9 +1490,6 @@ module tb_key_buffer_headroom;
     for (int source = 0; source < Sources; source++) source_rate[source] = 80;
     source_honours[1] = 1'b0;
     sched_idle_percent = 50;
-    pipe_in_order = 1'b0;
-    pipe_min_latency = 3;
-    pipe_complete_percent = 60;
     run("minimum", 4000);
 
     // Budget cuts on the flooding tenant and reserve raises of idle tenants
@@ -1473,6 +1527,9 @@ module tb_key_buffer_headroom;
     cut_test(3, 9, 12);
     drain();
 
+    // Several tenants on a small shared pool
+    compete_test(6);
+
     // Mixed traffic with one shared-pool tenant, small reorder buffers and
     // random settings
     set_defaults();
@@ -1497,9 +1554,6 @@ module tb_key_buffer_headroom;
       rob_capacity[source] = (source < 2) ? $urandom_range(8, 1) : 1 << 30;
     end
     sched_idle_percent = 45;
-    pipe_in_order = 1'b0;
-    pipe_min_latency = 1;
-    pipe_complete_percent = 70;
     run("mixed", 3000);
     for (int source = 0; source < Sources; source++) rob_capacity[source] = 1 << 30;
     run("mixed", 2000);
@@ -1539,6 +1593,8 @@ module tb_key_buffer_headroom;
     require("xoff right after a limit cut", cover_limit_cut_xoff);
     require("xoff of another tenant right after a reserve raise", cover_reserve_raise_xoff);
     require("reset with keys held", cover_reset_with_keys);
+    require("several conversions in one cycle", cover_conversions_together);
+    require("conversion held back by lower tenants", cover_conversion_order);
     $display("stall cycles open to both readings: %0d counted, %0d not counted",
              stall_loose_cycles, stall_strict_cycles);
     $display("conversion settings still possible: delayed %0d, current %0d",

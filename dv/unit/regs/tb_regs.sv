@@ -22,6 +22,7 @@ module tb_regs;
   localparam int BufferReserveMin = 4;
   localparam int BufferReserveTotal = 128 - 12;  // key buffer entries less the headroom
   localparam int BufferRaiseMargin = 4;
+  localparam int BufferHeadroomEntries = 12;
   localparam int ResetLimit = 24;
   localparam int ResetReserve = 4;
   localparam int ResetXoffLevel = 3;
@@ -65,6 +66,8 @@ module tb_regs;
   logic            [           Tenants-1:0]      sched_regs_flip_done;
   logic            [           Tenants-1:0]      kb_regs_empty;
   logic            [       BudgetWidth-1:0]      kb_regs_shared_free;
+  logic            [       BudgetWidth-1:0]      kb_regs_headroom_held;
+  logic            [       BudgetWidth-1:0]      regs_kb_reserve_sum;
   logic            [           Tenants-1:0]      key_xoff;
   pac_pass_kind_e                                sched_grant_kind_sc0;
   logic            [       TenantWidth-1:0]      sched_grant_tenant_sc0;
@@ -104,6 +107,7 @@ module tb_regs;
       .s_axil_rready            (s_axil_rready),
       .irq                      (irq),
       .regs_tenant_cfg          (regs_tenant_cfg),
+      .regs_kb_reserve_sum      (regs_kb_reserve_sum),
       .regs_epoch_cfg           (regs_epoch_cfg),
       .regs_active_epoch        (regs_active_epoch),
       .regs_update_gap          (regs_update_gap),
@@ -113,6 +117,7 @@ module tb_regs;
       .sched_regs_flip_done     (sched_regs_flip_done),
       .kb_regs_empty            (kb_regs_empty),
       .kb_regs_shared_free      (kb_regs_shared_free),
+      .kb_regs_headroom_held    (kb_regs_headroom_held),
       .key_xoff                 (key_xoff),
       .bm_complete_rb0          (bm_complete_rb0),
       .upd_regs_error           (upd_regs_error),
@@ -270,6 +275,11 @@ module tb_regs;
   endfunction
 
   // Expected response of a write, applied to the model when accepted.
+  // Largest RESERVE raise the register block may take now
+  function automatic int raise_room();
+    return int'(kb_regs_shared_free) - int'(kb_regs_headroom_held) - BufferRaiseMargin;
+  endfunction
+
   function automatic logic [1:0] model_write(int address, logic [31:0] data, logic [3:0] strobe);
     int          tenant;
     int          offset;
@@ -325,7 +335,7 @@ module tb_regs;
         broken[RuleReserveSum] = total > BufferReserveTotal;
         broken[RuleReserveBusy] = reserve != m_reserve[tenant] && !kb_regs_empty[tenant];
         broken[RuleRaiseShort] = reserve > m_reserve[tenant]
-            && int'(reserve) - int'(m_reserve[tenant]) > int'(kb_regs_shared_free) - BufferRaiseMargin;
+            && int'(reserve) - int'(m_reserve[tenant]) > raise_room();
         broken_count = 0;
         foreach (broken[rule]) broken_count += int'(broken[rule]);
         if (broken_count != 0) begin
@@ -338,7 +348,7 @@ module tb_regs;
           return Slverr;
         end
         if (reserve > m_reserve[tenant]
-            && int'(reserve) - int'(m_reserve[tenant]) == int'(kb_regs_shared_free) - BufferRaiseMargin)
+            && int'(reserve) - int'(m_reserve[tenant]) == raise_room())
             begin
           raises_at_margin++;
         end
@@ -470,6 +480,7 @@ module tb_regs;
     StepRead,
     StepEmpty,
     StepSharedFree,
+    StepHeadroomHeld,
     StepFlipPending,
     StepUpdateError,
     StepLookupError,
@@ -594,6 +605,8 @@ module tb_regs;
   pac_epoch_cfg_t  [Tenants-1:0][1:0] want_epoch_cfg;
   logic            [Tenants-1:0]      want_active_epoch;
 
+  int                                 want_reserve_sum;
+
   task automatic check_outputs();
     for (int t = 0; t < Tenants; t++) begin
       want_tenant_cfg[t].enable = m_enable[t];
@@ -614,6 +627,12 @@ module tb_regs;
     end
     if (regs_tenant_cfg !== want_tenant_cfg) begin
       report_error($sformatf("regs_tenant_cfg %h, expected %h", regs_tenant_cfg, want_tenant_cfg));
+    end
+    want_reserve_sum = 0;
+    for (int t = 0; t < Tenants; t++) want_reserve_sum += m_reserve[t];
+    if (regs_kb_reserve_sum !== BudgetWidth'(want_reserve_sum)) begin
+      report_error($sformatf("reserve sum %0d, expected %0d", regs_kb_reserve_sum, want_reserve_sum
+                   ));
     end
     if (regs_epoch_cfg !== want_epoch_cfg) begin
       report_error("regs_epoch_cfg differs from the model");
@@ -817,6 +836,7 @@ module tb_regs;
     end
     key_xoff = Tenants'($urandom());
     kb_regs_shared_free = BudgetWidth'($urandom_range(IdleSharedFree, 0));
+    kb_regs_headroom_held = BudgetWidth'($urandom_range(BufferHeadroomEntries, 0));
   endtask
 
   // A value that passes the field rules more often than random data.
@@ -902,6 +922,7 @@ module tb_regs;
       end
       StepEmpty: kb_regs_empty[step.address] = step.data[0];
       StepSharedFree: kb_regs_shared_free = step.data[BudgetWidth-1:0];
+      StepHeadroomHeld: kb_regs_headroom_held = step.data[BudgetWidth-1:0];
       StepFlipPending: sched_regs_flip_pending[step.address] = step.data[0];
       StepUpdateError, StepLookupError, StepRecirculate: begin
         // one pulse, then the status, both counts and the interrupt settle
@@ -1046,6 +1067,21 @@ module tb_regs;
     add_read(TenantBase + t * Stride + 4);
     add_step(StepSharedFree, 0, 5);
     add_write(TenantBase + t * Stride + 4, 32'h0003_0518);
+
+    // held headroom keys count against a raise
+    add_write(TenantBase + t * Stride + 4, 32'h0003_0418);
+    add_step(StepSharedFree, 0, 10);
+    add_step(StepHeadroomHeld, 0, 3);
+    add_write(TenantBase + t * Stride + 4, 32'h0003_0818);
+    add_write(TenantBase + t * Stride + 4, 32'h0003_0718);
+    add_read(TenantBase + t * Stride + 4);
+    add_write(TenantBase + t * Stride + 4, 32'h0003_0418);
+    add_step(StepHeadroomHeld, 0, 7);
+    add_write(TenantBase + t * Stride + 4, 32'h0003_0518);
+    add_step(StepHeadroomHeld, 0, 5);
+    add_write(TenantBase + t * Stride + 4, 32'h0003_0518);
+    add_read(TenantBase + t * Stride + 4);
+    add_step(StepHeadroomHeld, 0, 0);
     add_step(StepSharedFree, 0, IdleSharedFree);
 
     // epoch sets: active while enabled, inactive while flipping
@@ -1388,6 +1424,7 @@ module tb_regs;
     s_axil_rready = 1'b0;
     kb_regs_empty = '1;
     kb_regs_shared_free = BudgetWidth'(IdleSharedFree);
+    kb_regs_headroom_held = '0;
     sched_regs_flip_pending = '0;
     sched_regs_fence_pending = '0;
     key_xoff = '0;
