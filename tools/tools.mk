@@ -6,9 +6,12 @@ SIM_V6 := -DPAC_V6
 SIM_RANDOM_START := --two-state=random:@SEED@ --two-state-module @MODULE@
 
 # VERILATOR
+# Every generated file is compiled on its own, at the level tools/verilator_opt.mk
+# gives it, so a build's compile spreads over its jobs.
 VERILATOR := verilator
 VLT_BUILD_JOBS ?= 2
-VLT_BUILD = $(VERILATOR) --binary --timing --assert -O3 -CFLAGS -O2 --timescale 1ns/1ps \
+VLT_CXX_OPT = --output-groups 0 -MAKEFLAGS -f -MAKEFLAGS $(abspath tools/verilator_opt.mk)
+VLT_BUILD = $(VERILATOR) --binary --timing --assert -O3 $(VLT_CXX_OPT) --timescale 1ns/1ps \
 	--x-assign unique --x-initial unique -j $(VLT_BUILD_JOBS) -Mdir @DIR@ -f @FILES@ \
 	--top-module @TOP@ @OPTIONS@
 VLT_RUN = @DIR@/V@TOP@ +verilator+seed+@SEED@ @OPTIONS@ @PLUSARGS@
@@ -18,10 +21,10 @@ VLT_RANDOM_START := +verilator+rand+reset+2
 # COVERAGE
 # Line coverage gives a point to every block, case item and arm of an if with an else, and
 # a branch point to each direction of an if without an else and each arm of a ?:. The C++
-# is compiled at -O1 because the builds take far longer than the short coverage runs.
+# is compiled as for the tests.
 VLT_COVERAGE := verilator_coverage
-VLT_COV_BUILD_JOBS ?= 4
-VLT_COV_BUILD = $(VERILATOR) --binary --timing --assert -O3 -CFLAGS -O1 --timescale 1ns/1ps \
+VLT_COV_BUILD_JOBS ?= 2
+VLT_COV_BUILD = $(VERILATOR) --binary --timing --assert -O3 $(VLT_CXX_OPT) --timescale 1ns/1ps \
 	--x-assign unique --x-initial unique --coverage-line --coverage-user -j $(VLT_COV_BUILD_JOBS) \
 	-Mdir @DIR@ -f @FILES@ --top-module @TOP@ @OPTIONS@
 VLT_COV_RUN = @DIR@/V@TOP@ +verilator+seed+@SEED@ +verilator+coverage+file+@DATA@ @OPTIONS@ @PLUSARGS@
