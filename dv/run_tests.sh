@@ -20,6 +20,21 @@ SIM_ONLY=${SIM_ONLY:-0}
 # One job in its own folder: run its command, keep the log and exit code.
 if [[ ${1:-} == --job ]]; then
   job_dir=$2
+
+  # A Verilator run waits for its build, which was queued ahead of it. A build
+  # that failed or timed out leaves its tests unrun.
+  if [[ -f $job_dir/build ]]; then
+    build_dir=$(cat "$job_dir/build")
+    give_up=$(($(date +%s) + BUILD_TIMEOUT + 60))
+    while [[ ! -f $build_dir/exit_code ]] && (($(date +%s) < give_up)); do sleep 2; done
+    if [[ $(cat "$build_dir/exit_code" 2>/dev/null) != 0 ]]; then
+      echo "build failed, see $build_dir/log" >"$job_dir/log"
+      echo 0 >"$job_dir/milliseconds"
+      echo build >"$job_dir/exit_code"
+      exit 0
+    fi
+  fi
+
   start=$(date +%s%N)
   set +e
   limit=$TEST_TIMEOUT
@@ -45,6 +60,23 @@ fill() {
     text=${text//@${pair%%=*}@/${pair#*=}}
   done
   printf '%s\n' "$text"
+}
+
+# Bytes of every source a file list names, following -f
+source_bytes() {
+  local list=$1 word take=0 total=0
+  [[ -f $list ]] || { echo 0; return; }
+  for word in $(sed -e 's://.*$::' -e 's:#.*$::' "$list"); do
+    if ((take)); then
+      total=$((total + $(source_bytes "$word")))
+      take=0
+    elif [[ $word == -f ]]; then
+      take=1
+    elif [[ $word != [-+]* && -f $word ]]; then
+      total=$((total + $(wc -c <"$word")))
+    fi
+  done
+  echo "$total"
 }
 
 # TEST LIST
@@ -110,8 +142,8 @@ mkdir -p "$TEST_BUILD_DIR/sim" "$TEST_BUILD_DIR/verilator" "$TEST_BUILD_DIR/veri
 first_jobs=()
 build_jobs=()
 second_jobs=()
-build_dirs=()
 declare -A build_of_key=()
+declare -A build_bytes=()
 
 for index in "${!names[@]}"; do
   name=${names[$index]}
@@ -158,16 +190,17 @@ for index in "${!names[@]}"; do
     else
       echo "echo 'missing file list $files'; exit 1" >"$build_dir/command.sh"
     fi
-    build_jobs+=("$build_dir")
+    build_bytes[$key]=$(source_bytes "$files")
+    build_jobs+=("${build_bytes[$key]} $build_dir")
   fi
-  build_dirs[$index]=$build_dir
 
   # Verilator run
   job_dir=$TEST_BUILD_DIR/verilator/$name
   mkdir -p "$job_dir"
   fill "$VLT_RUN" "DIR=$build_dir/obj" "TOP=$top" "SEED=$seed" "OPTIONS=$vlt_run_options" \
     "PLUSARGS=${plusargs[$index]} +seed=$seed" >"$job_dir/command.sh"
-  second_jobs+=("$job_dir")
+  echo "$build_dir" >"$job_dir/build"
+  second_jobs+=("${build_bytes[$key]} $job_dir")
 done
 
 # RUNS
@@ -175,27 +208,19 @@ run_jobs() {
   printf '%s\n' "$@" | xargs -P "$TEST_JOBS" -I{} bash "$0" --job {}
 }
 
+# Builds start first, largest sources first, since the top-level builds take
+# longest. Each Verilator run follows in the same queue and waits for its build,
+# so the runs overlap the simulator jobs and the last builds. The runs of the
+# smallest builds go first, which keeps waiting runs from holding every slot.
+if ((${#build_jobs[@]} > 0)); then
+  mapfile -t build_jobs < <(printf '%s\n' "${build_jobs[@]}" | sort -s -k1,1nr | cut -d' ' -f2-)
+  mapfile -t second_jobs < <(printf '%s\n' "${second_jobs[@]}" | sort -s -k1,1n | cut -d' ' -f2-)
+fi
 echo "run_tests: ${#names[@]} tests, $TEST_JOBS jobs, logs in $TEST_BUILD_DIR"
-# Verilator builds take longest, so they start first.
-run_jobs "${build_jobs[@]}" "${first_jobs[@]}"
+run_jobs "${build_jobs[@]}" "${first_jobs[@]}" "${second_jobs[@]}"
 
-# A test whose build failed is not run on Verilator.
-runnable=()
 kinds=(sim verilator)
 [[ $SIM_ONLY == 1 ]] && kinds=(sim)
-for index in "${!names[@]}"; do
-  [[ $SIM_ONLY == 1 ]] && break
-  build_dir=${build_dirs[$index]}
-  job_dir=$TEST_BUILD_DIR/verilator/${names[$index]}
-  if [[ $(cat "$build_dir/exit_code" 2>/dev/null) == 0 ]]; then
-    runnable+=("$job_dir")
-  else
-    echo "build failed, see $build_dir/log" >"$job_dir/log"
-    echo build >"$job_dir/exit_code"
-    echo 0 >"$job_dir/milliseconds"
-  fi
-done
-((${#runnable[@]} == 0)) || [[ $SIM_ONLY == 1 ]] || run_jobs "${runnable[@]}"
 
 # REPORT
 passed=0
