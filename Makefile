@@ -64,7 +64,7 @@ synth: rtl/pac_v4.f syn/pac_top.sdc
 # The reduced pac_top is synthesized whole for one gate-level test.
 PNR_DIR := $(BUILD_DIR)/pnr
 PNR_UNITS ?= pac_pass_sched pac_key_select pac_index_stage pac_spill_table pac_bucket_match \
-	pac_update_engine
+	pac_update_engine pac_key_buffer pac_ingress pac_result_rob pac_regs pac_counters
 PNR_PARAMETERS := BUCKET_ROWS=512 INDEX_DEPTH=8192 ROB_SLOTS=128
 PNR_CORES ?= 3
 PNR_BLOCKS := $(foreach variant,$(VARIANTS),$(addprefix $(variant)/,$(PNR_UNITS)))

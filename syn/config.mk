@@ -29,7 +29,14 @@ export ADDITIONAL_LEFS = $(foreach macro,$(PAC_MACROS),$(PLATFORM_DIR)/lef/$(mac
 export ADDITIONAL_LIBS = $(foreach macro,$(PAC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export MACRO_PLACE_HALO = 2 2
+# The key buffer packs its register files among some 20,000 cells. With a 2 um
+# halo the placer left channels of about 2.5 um at their pin edges, which the
+# router could not clear, so that unit gets 6 um.
+ifeq ($(PAC_UNIT),pac_key_buffer)
+  export MACRO_PLACE_HALO = 6 6
+else
+  export MACRO_PLACE_HALO = 2 2
+endif
 export GDS_ALLOW_EMPTY = fake.*
 
 # FLOORPLAN

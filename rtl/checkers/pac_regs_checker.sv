@@ -33,6 +33,7 @@ module pac_regs_checker
     input logic            [               10:0]      reserve_sum_q,
     input logic            [        Tenants-1:0]      kb_regs_empty,
     input logic            [    BudgetWidth-1:0]      kb_regs_shared_free,
+    input logic            [    BudgetWidth-1:0]      kb_regs_headroom_held,
     input logic                                       aw_held_q,
     input logic                                       w_held_q,
     input logic                                       commit_wr1
@@ -133,16 +134,19 @@ module pac_regs_checker
   else $error("two valid epoch sets overlap");
 
   // RESERVE CHANGES
-  // A reserve changes only while its tenant holds no entries, and a raise leaves the
-  // margin of free shared entries seen in the commit cycle.
+  // A reserve changes only while its tenant holds no entries. A raise leaves the
+  // margin in the free shared entries of the commit cycle after every headroom key
+  // held then is counted against them.
   pac_tenant_cfg_t [    Tenants-1:0] tenant_cfg_before;
   logic            [    Tenants-1:0] empty_before;
   logic            [BudgetWidth-1:0] shared_free_before;
+  logic            [BudgetWidth-1:0] headroom_held_before;
 
   always_ff @(posedge clk) begin
-    tenant_cfg_before  <= regs_tenant_cfg;
-    empty_before       <= kb_regs_empty;
-    shared_free_before <= kb_regs_shared_free;
+    tenant_cfg_before    <= regs_tenant_cfg;
+    empty_before         <= kb_regs_empty;
+    shared_free_before   <= kb_regs_shared_free;
+    headroom_held_before <= kb_regs_headroom_held;
   end
 
   for (genvar tenant = 0; tenant < Tenants; tenant++) begin : g_reserve
@@ -158,8 +162,9 @@ module pac_regs_checker
 
     a_reserve_raise_backed :
     assert property (reserve_now > reserve_before |-> int'(reserve_now) - int'(reserve_before)
-                     + ReserveRaiseMargin <= int'(shared_free_before))
-    else $error("RESERVE of tenant %0d raised past the free shared entries", tenant);
+                     + int'(headroom_held_before) + ReserveRaiseMargin
+                     <= int'(shared_free_before))
+    else $error("RESERVE of tenant %0d raised past shared_free less the headroom keys", tenant);
   end
 
   // The free shared count seen by a RESERVE check must already include the pool of
