@@ -171,7 +171,7 @@ Layout
 
 We lay out the block on ASAP7 unit by unit with ``make pnr``, at reduced sizes (``BUCKET_ROWS`` 512, ``INDEX_DEPTH`` 8192, ``ROB_SLOTS`` 128). At these sizes the whole V4 ``pac_top`` synthesizes to about 170,000 cells, far more than one layout run takes comfortably, and the spill table alone is 72,000 cells in V4 and 143,000 in V6.
 
-Each unit is synthesized on its own at the slow corner, then placed and routed by OpenROAD-flow-scripts from ``syn/config.mk`` and timed at the WC and BC corners at 450 MHz. The fakeram macros of the index stage and bucket match keep a 2 um halo. The key select and update engine have more port bits than the edge of a die sized by their cells can hold, so their die is sized by the pins instead.
+Each unit is synthesized on its own at the slow corner, then placed and routed by OpenROAD-flow-scripts from ``syn/config.mk`` and timed at the WC and BC corners at 450 MHz. The fakeram macros of the index stage and bucket match and the register files of the reorder buffer keep a 2 um halo. The key buffer places its register files among some 20,000 cells, and with a 2 um halo the router could not clear the narrow channels left at their pin edges, so its halo is 6 um. The key select and update engine have more port bits than the edge of a die sized by their cells can hold, so their die is sized by the pins instead.
 
 Unit ports take the budget of a top-level port: maximum delays of 30 % of the period, minimum delays of 5 % on inputs and 2 % on outputs (``syn/pac_unit.sdc``). The delays count from the clock at a register of the unit, because the other end of each port is a register of another unit on the same clock tree. A path that crosses units is therefore timed in two halves, each within its budget, and as a whole only in the synthesis of ``pac_top``.
 
@@ -183,24 +183,33 @@ Unit                   Cells    Area um2   WC setup  WC hold  BC setup  BC hold 
 V4 pac_pass_sched        3,860        498     115.9     59.7     488.4     19.5         0    0  proved
 V4 pac_key_select        9,811      1,039     442.0     51.2     971.1     11.5         0    0  proved
 V4 pac_index_stage       3,011     13,897   1,140.5     41.1   1,308.1     16.7         0    0  proved
-V4 pac_spill_table     110,376     13,689     824.3     45.6   1,166.9     15.5         0    0  proved
+V4 pac_spill_table     110,504     13,712     825.7     46.1   1,167.5     14.9         0    0  proved
 V4 pac_bucket_match     22,151     47,261     639.7     35.7     786.9     16.0         0    0  proved
-V4 pac_update_engine    20,272      2,403     717.7     77.2     779.6     14.3         0    0  proved
+V4 pac_update_engine    20,270      2,405     717.8     78.3     779.6     17.2         0    0  proved
+V4 pac_key_buffer       26,279      4,556     179.9     36.9     854.4     18.1         0    0  proved
+V4 pac_ingress           7,082        868     171.9     64.1     518.0     19.9         0    0  proved
+V4 pac_result_rob        5,871      1,911     799.8     40.9   1,164.1     14.6         0    0  proved
+V4 pac_regs             33,881      4,458     418.6     40.8     653.0     13.9         0    0  proved
+V4 pac_counters         20,536      3,275     261.1     37.2     555.8     18.8         0    0  proved
 V6 pac_pass_sched        3,879        498     128.8     53.0     494.0     19.1         0    0  proved
 V6 pac_key_select       16,026      1,740     496.7     40.1     990.6     13.6         0    0  proved
-V6 pac_index_stage       5,333     14,172   1,110.6     35.5   1,301.2     17.6         0    0  proved
-V6 pac_spill_table     216,285     26,412     841.3     59.5   1,178.3     16.4         0    0  proved
+V6 pac_index_stage       5,333     14,172   1,111.4     35.8   1,301.2     18.4         0    0  proved
+V6 pac_spill_table     216,456     26,462     857.4     59.1   1,174.8     16.4         0    0  proved
 V6 pac_bucket_match     23,751     47,456     717.2     33.5     787.1     15.1         0    0  proved
-V6 pac_update_engine    19,820      2,381     722.7     73.6     781.6     17.6         0    0  proved
+V6 pac_update_engine    19,850      2,383     723.0     72.0     781.7     16.6         0    0  proved
+V6 pac_key_buffer       27,420      5,476     170.0     31.3     851.1     17.7         0    0  proved
+V6 pac_ingress          16,487      2,026     216.4     61.4     538.0     19.3         0    0  proved
+V6 pac_result_rob        5,868      1,906     803.6     41.8   1,169.9     18.6         0    0  proved
+V6 pac_regs             42,225      5,485     457.5     38.6     654.3     15.6         0    0  proved
+V6 pac_counters         20,623      3,281     251.8     35.4     548.7     18.1         0    0  proved
 =====================  =======  =========  ========  =======  ========  =======  ========  ===  ===========
 
-Slacks are in picoseconds after extraction of the routed wires, all from ``make pnr``. Cells and area count the port, clock and hold buffers of the layout, and the area includes the 4 and 16 macros of the index stage and bucket match. Most of the growth over synthesis is hold buffers, and port buffers in the key select. The clock uncertainty of 50 ps also applies to hold, and the spill table alone takes 34,000 (V4) and 61,000 (V6) hold buffers.
+Slacks are in picoseconds after extraction of the routed wires, all from ``make pnr``. Cells and area count the port, clock and hold buffers of the layout, and the area includes the macros of the index stage, bucket match, key buffer and reorder buffer. Most of the growth over synthesis is hold buffers, and port buffers in the key select. The clock uncertainty of 50 ps also applies to hold, and the spill table alone takes 34,000 (V4) and 61,000 (V6) hold buffers.
 
 The reduced V4 ``pac_top`` netlist from synthesis runs the top-level test ``single_tenant`` (seed 35) with the platform's cell models, every register starting unknown. A bound checker requires each handshake output, ``key_xoff`` and ``irq`` to be known on every cycle after reset release. The test passed, and 9,944 cycles were checked (``make pnr``).
 
 What was not run:
 
-- ``pac_key_buffer``, ``pac_ingress``, ``pac_result_rob``, ``pac_regs`` and ``pac_counters`` are not laid out yet. They run with ``make pnr PNR_UNITS="pac_key_buffer pac_ingress pac_result_rob pac_regs pac_counters"``.
-- No unit was laid out at full size, and ``pac_top`` was not laid out whole.
+- Only the units without a size parameter (pass scheduler, key select, spill table, key buffer, ingress and counters) were laid out at full size, and ``pac_top`` was not laid out whole.
 - The routed netlists were proved equal to the RTL but not simulated, and the gate-level test ran on the V4 synthesis netlist only.
 - The layouts were checked by the router's own DRC. No separate DRC or LVS deck was run on the GDS.
