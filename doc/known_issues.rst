@@ -25,8 +25,7 @@ Missed targets and limits
 Not built yet
 -------------
 
-- ``make pnr`` lays out ``pac_pass_sched``, ``pac_key_select``, ``pac_index_stage``, ``pac_spill_table``, ``pac_bucket_match`` and ``pac_update_engine`` in V4 and V6. ``pac_key_buffer``, ``pac_ingress``, ``pac_result_rob``, ``pac_regs`` and ``pac_counters`` have not been laid out since their rework (``make pnr PNR_UNITS="pac_key_buffer pac_ingress pac_result_rob pac_regs pac_counters"``).
-- The ``coverage`` target (line and branch coverage with Verilator and the test plan's cover points) does not run in CI yet.
+Every feature of the specification is built. The layout (``make pnr``) covers every unit in V4 and V6 but not ``pac_top`` whole, and the units with a size parameter only at the reduced sizes.
 
 Testbench limits
 ----------------
