@@ -2,6 +2,8 @@
 
 Potomac-ACL is a 16-tenant 5-tuple ACL classification engine for a 200 Gb/s multi-tenant edge-firewall chip. Each key makes one or more passes through a single in-order pipeline, one hash-partitioned bucket pass per cycle at a 450 MHz target on ASAP7. The first match by priority wins, results leave in per-source order, and rules are updated without stopping lookups. The V4 and V6 variants are built from one source.
 
+This is release 1.0. Every feature below is built and tested, every unit is laid out, and no data corruption or hang is known. The targets it misses are listed in `doc/known_issues.rst`.
+
 ```
  key x4 --> ingress --> key buffer (128 entries, per-tenant lists) --> pass scheduler (WDRR, update share)
                |                ^                                              |
@@ -43,11 +45,11 @@ The interface is specified in `doc/interface.rst` and the design in `doc/design.
 
 `make lint test elab` is the test command. `.ci/run` installs what it needs and runs `make lint elab formal mutants test coverage`:
 
-- `formal` proves the scheduler bound, reorder-buffer order and progress, and the key-buffer lists with SymbiYosys at the proof size (`formal/`).
+- `formal` runs SymbiYosys at the proof size (`formal/`). It proves the scheduler's service bound for every weight and the reorder buffer's order and progress by k-induction, and the key-buffer lists to a depth of 5 cycles.
 - `mutants` applies the planted faults of `dv/mutants/mutants.tsv`, which are deliberate test bugs, to copies of the RTL and runs the test named for each.
 - `coverage` measures line and branch coverage of the RTL in Verilator and checks the cover points of the test plan.
 
-`make synth` (full-size synthesis at the slow corner), `make pnr` (layout of the reduced sizes, unit by unit) and `make model` (protocol models) run outside CI.
+`make synth` (full-size synthesis at the slow corner), `make pnr` and `make model` (protocol models) run outside CI. The block is far past 40,000 cells, so `make pnr` lays it out unit by unit, all eleven units in V4 and V6, from one `syn/config.mk` and one SDC, at reduced sizes (512 bucket rows, 8K index entries and 128 reorder slots per source). It proves each routed netlist equal to its RTL and runs the synthesized reduced V4 `pac_top` through one top-level test from unknown register values.
 
 ## Measured results
 
@@ -66,7 +68,8 @@ Every figure below was measured by the target named beside it on the current sou
 | The same for firewall-style rules | at most 64 | 29.6 | `make test`, `top_insert_rate_firewall_v4_s82` |
 | Passes per cycle, all tenants on one source, one key in six with four passes | at least 0.97 | 0.9960 | `make test`, `top_single_source_chains_v4_s67` |
 | Line and branch coverage of the RTL | at least 90% each | 100.0% and 100.0% (V4), 100.0% and 99.8% (V6) | `make coverage` |
-| Full-size V4 synthesis at the slow corner, 450 MHz | no negative slack | 205,570 cells, met by 17 ps with the layout estimate, worst path before repair -120 ps in the key buffer, missed | `make synth` |
-| Layout at reduced sizes, WC and BC corners, 450 MHz | routed, no DRC, no negative slack, equal to RTL | met by the 12 unit layouts run (6 units, V4 and V6), worst setup +115.9 ps, worst hold +11.5 ps | `make pnr` |
+| Full-size V4 synthesis at the slow corner, 450 MHz | no negative slack | 205,606 cells, met by 7 ps with the layout estimate, but before repair -248 ps in the key buffer and -207 ps in the reorder buffer, missed | `make synth` |
+| Layout at reduced sizes, WC and BC corners, 450 MHz | routed, no DRC, no negative slack, equal to RTL | met by all 22 unit layouts (11 units, V4 and V6), worst setup +115.9 ps, worst hold +11.5 ps | `make pnr` |
+| Synthesized reduced V4 netlist from unknown register values | passes one top-level test, every control output known after reset | `single_tenant` passes, 9,944 cycles checked | `make pnr` |
 
-The layout of the key buffer, ingress, reorder buffer, register block and counters, and the full list of open items, are in `doc/known_issues.rst`.
+The unit figures of the layout are in `doc/design.rst`, and the open items in `doc/known_issues.rst`.
