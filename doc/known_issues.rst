@@ -6,7 +6,7 @@ Each entry has one line and its reason. Failing tests are also listed in ``dv/te
 Failing tests
 -------------
 
-- ``top_hitless_saturated_v4_s83`` and ``top_hitless_saturated_v6_s91``: tenant 0, of weight 1 among tenants of weight 2 to 4, gets 88 (V6 87) HIT results while the inserts and removals run, below the test's own floor of 100 that makes sure the swapped tenants carry traffic. Every result matches the model. The same testbench passes on the RTL with 128 reorder slots per source, where a full reorder buffer stalled the source and held the other tenants back. With 2,048 slots tenant 0 gets only its weighted share, so the floor, not the engine, is the likely fault. The test's weights have not been changed yet.
+No test is known to fail.
 
 Missed targets and limits
 -------------------------
@@ -37,5 +37,4 @@ Testbench limits
 - ``top_builder_firewall_*`` place their rules with the replica-weighted key, because the equation 5 key overflows the four-row chains of the V6 firewall-style set with its 32 spill entries.
 - ``top_insert_rate_*`` place their ACL-style base set with the equation 5 key, and ``top_insert_rate_firewall_*`` uses the replica-weighted key, because with the equation 5 key 38 of its 64 inserts would go to the spill and the rate would mostly measure spill writes.
 - ``top_wildcard_replicated_*``, ``top_hitless_saturated_*`` and the other tests that lay rules out at fixed MSB positions do not use the builder's key selection.
-- ``key_buffer_headroom_*`` keep one tenant at a time on the shared pool, so conversions that compete for shared entries in one cycle are checked only by the key-buffer checker in the other tests (planted fault M32 survives the headroom test).
 - The fairness tests compare the peak reorder occupancy of a tenant sending on four sources with ``ROB_SLOTS`` rather than with the specification's bound, which passes 2,048 for such a tenant.

@@ -252,8 +252,13 @@ it checks against the specification's bound P plus the four keys of the slice an
   figures are printed and the results checked, but the share is not a target.
 
 The unit tests ``key_buffer_headroom_*`` drive the ingress and key buffer with a model of the admission
-rules that predicts headroom use, conversion, xoff and the three-cycle delay of budget cuts, and
-``result_rob_deep_*`` run the reorder buffer at 2,048 slots with wrap-around, full sources and all
+rules that predicts headroom use, conversion, xoff and the three-cycle delay of budget cuts. One
+phase holds headroom keys of three tenants on a shared pool of six entries and cuts the reserve of an
+idle tenant, so that several conversions compete for the freed entries in one cycle. The unit
+testbench completes passes in order at the pipeline's latency, as the key buffer requires.
+``top_reserve_raise_headroom_v4_s137`` (and ``_v6_s138``) holds headroom keys on three sources and
+writes reserve raises inside and outside the rule of the specification, including one that only the
+count of held headroom keys refuses. ``result_rob_deep_*`` run the reorder buffer at 2,048 slots with wrap-around, full sources and all
 four sources at once.
 
 Formal proofs

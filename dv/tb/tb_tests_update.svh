@@ -8,7 +8,8 @@
       "scoreboard_catches_mixture",
       "spill_update_traffic",
       "reset_each_port",
-      "register_header"
+      "register_header",
+      "reserve_raise_headroom"
   };
 
   // TARGETS AND PIPELINE FIGURES
@@ -861,11 +862,33 @@
 
   // HITLESS SWAPS ON SEVERAL TENANTS
   // Four tenants with chains of three and four rows take inserts and removals at once, each with its
-  // own fences, while sixteen tenants keep the pipeline full.
+  // own fences, while sixteen tenants keep the pipeline full. The swapped tenants have weights 4 to 7
+  // against 1 for the background, so that each carries a good share of the lookups while its changes
+  // run.
   localparam int HitlessTenants = 4;
   localparam int HitlessChanges = 30;
+  localparam int HitlessWeightBase = 4;
+  localparam int BackgroundWeight = 1;
+  localparam int HitMarginPercent = 10;  // below the offered hit fraction
   tb_rule_t hitless_changes[HitlessTenants][$];
   bit       hitless_removes[HitlessTenants][$];
+
+  function automatic int hitless_weight(int tenant);
+    return tenant < HitlessTenants ? HitlessWeightBase + tenant : BackgroundWeight;
+  endfunction
+
+  // HIT floor of a swapped tenant over the changes: its weighted share of the lookup slots, at the
+  // most passes a key can take, times the offered hit fraction less a margin. Every tenant keeps
+  // keys queued throughout, so the weighted share is what the scheduler owes it.
+  function automatic longint hitless_floor(int tenant, longint cycles, longint slots);
+    longint weight_sum;
+    int hit_percent;
+    weight_sum = 0;
+    for (int t = 0; t < TenantCount; t++) if (flow_tenant[t]) weight_sum += longint'(hitless_weight(t));
+    hit_percent = flow_hit_percent[tenant] - HitMarginPercent;
+    return (cycles - slots) * longint'(hitless_weight(tenant)) * longint'(hit_percent) /
+        (weight_sum * longint'(ChainLimit * 100));
+  endfunction
 
   task automatic hitless_tenant(int tenant);
     fork
@@ -880,10 +903,18 @@
     bit removes[HitlessTenants][$];
     tb_layout layout[HitlessTenants];
     int position[16];
+    longint passes_before[HitlessTenants];
+    longint passes_after[HitlessTenants];
+    longint hits_during[HitlessTenants];
+    longint results_during[HitlessTenants];
+    longint slots_before;
+    longint slots_after;
+    longint window_start;
+    longint window_end;
     watchdog(3000000);
     flow_clear();
     reg_write(RegUpdateGap, 2);
-    load_background(HitlessTenants, TenantCount - 1, 24, 2);
+    load_background(HitlessTenants, TenantCount - 1, 24, BackgroundWeight);
     msb_positions(10, position);
     for (int t = 0; t < HitlessTenants; t++) begin
       int spill_first;
@@ -895,7 +926,7 @@
       $display("hitless_saturated: tenant %0d, %0d rules, largest chain %0d, mean chain %0.2f, %0d rows", t,
                rules[t].size(), layout[t].largest_chain, layout[t].mean_chain, layout[t].rows_used);
       spill_first = spill_next;
-      load_tenant(t, layout[t], rules[t], 1'b1, 1 + t);
+      load_tenant(t, layout[t], rules[t], 1'b1, hitless_weight(t));
       shadow_load(t, layout[t], rules[t], t * 256 + layout[t].rows_used + 4, 24, spill_first, 48 + 4 * t,
                   48 + 4 * t + 3);
       flow_rules[t] = rules[t];
@@ -925,6 +956,18 @@
       hitless_removes[t] = removes[t];
     end
 
+    // counts at the start of the changes
+    slots_before = 0;
+    for (int t = 0; t < HitlessTenants; t++) begin
+      longint slots;
+      read_counter(t, CounterUpdateSlot, slots);
+      slots_before += slots;
+      read_counter(t, CounterPass, passes_before[t]);
+      hits_during[t] = -u_scoreboard.status_count[t][StatusHit];
+      results_during[t] = -tenant_results(t);
+    end
+    window_start = cycle;
+
     // One branch per tenant with a constant argument, because a loop of forks gave every process the
     // last tenant in Verilator.
     fork
@@ -933,15 +976,37 @@
       hitless_tenant(2);
       hitless_tenant(3);
     join
+
+    // Results are counted as they leave, so a few keys taken before the changes count and a few taken
+    // during them do not. The slot counters are read outside the window, which only lowers the floor.
+    window_end = cycle;
+    for (int t = 0; t < HitlessTenants; t++) begin
+      hits_during[t] += u_scoreboard.status_count[t][StatusHit];
+      results_during[t] += tenant_results(t);
+      read_counter(t, CounterPass, passes_after[t]);
+    end
+    slots_after = 0;
+    for (int t = 0; t < HitlessTenants; t++) begin
+      longint slots;
+      read_counter(t, CounterUpdateSlot, slots);
+      slots_after += slots;
+    end
     flow_stop();
     drain(400000);
     ticket_watch = 1'b0;
+    $display("hitless_saturated: changes ran for %0d cycles with %0d update slots", window_end - window_start,
+             slots_after - slots_before);
     for (int t = 0; t < HitlessTenants; t++) begin
+      longint hit_floor;
+      hit_floor = hitless_floor(t, window_end - window_start, slots_after - slots_before);
       print_stream("hitless_saturated", t);
+      $display("hitless_saturated: tenant %0d, WEIGHT %0d, %0d passes, %0d HIT of %0d results during the changes, floor %0d",
+               t, hitless_weight(t), passes_after[t] - passes_before[t], hits_during[t], results_during[t],
+               hit_floor);
       check(stream_changes[t] >= HitlessChanges * 3 / 4, $sformatf(
             "tenant %0d: only %0d of %0d changes were made", t, stream_changes[t], HitlessChanges));
-      check(u_scoreboard.status_count[t][StatusHit] > 100, $sformatf(
-            "tenant %0d: only %0d HIT results", t, u_scoreboard.status_count[t][StatusHit]));
+      check(hit_floor > 0 && hits_during[t] >= hit_floor, $sformatf(
+            "tenant %0d: %0d HIT results during the changes, floor %0d", t, hits_during[t], hit_floor));
       check_counters(t, 1'b0);
     end
   endtask
@@ -2422,3 +2487,5 @@
       finish_test();
     end
   end
+
+  `include "tb_tests_reserve.svh"
