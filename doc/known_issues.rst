@@ -19,7 +19,7 @@ Missed targets and limits
 - A tenant that sends on several sources can hold three headroom keys on each, so the residence bound of the specification passes 2,048 reorder slots for such a tenant (2,168 at limit 28 on two sources), and a short stall of its source is not excluded. The fairness tests with the flooder on two and four sources reached full share with peaks of at most about 400 results per source.
 - The register block refuses a reserve sum above 116, but the raise margin already keeps raised reserves at or below 112, so only the unit testbench can reach that rule alone.
 - The formal proofs of the key-buffer lists are bounded to 5 cycles, because k-induction did not close within the time-out. Within 5 cycles no freed key-buffer entry is reused.
-- The admission rules of the key buffer (headroom per source, limits, backed reserves, conversion before new admission) are checked only in simulation, not formally.
+- The admission rules of the key buffer are proved only at the proof size, and there the counts they rest on and the shared pool only to 5 cycles from reset, because their k-induction did not close in 11 and 8 minutes. Beyond that the rules are checked in simulation only.
 - Verilator's line coverage counts procedural code and the arms of ``?:`` only, so logic written as plain continuous assignments is not measured by ``make coverage``. The cover points inside the engine are built only for coverage, so the simulator never evaluates them.
 
 Not built yet

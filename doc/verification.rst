@@ -264,7 +264,8 @@ four sources at once.
 Formal proofs
 -------------
 
-The pass scheduler, the reorder buffer and the key-buffer lists are proved with SymbiYosys on Yosys
+The pass scheduler, the reorder buffer, the key-buffer lists and the admission budget of the key
+buffer are proved with SymbiYosys on Yosys
 and its SystemVerilog front end. Each unit has a harness in ``formal/`` that drives it from free
 inputs, limits those inputs to what the neighbouring units do (a scheduler that grants only from a
 nonempty list, a pipeline that completes only keys in flight, requests held until they are taken),
@@ -302,6 +303,28 @@ and output registers of the slots and the queue hold its value until it leaves a
 of its source. Because the choice is free, this covers every result. The progress task assumes the
 control invariants and proves the service bound with k = 6.
 
+The budget harness drives the budget unit of the key buffer alone. Pushes come only as the kind
+that the admission flags of the cycle allow, one a cycle, and a release takes only a key that is
+held, with the tenant, source and kind it was admitted with. The ``BUFFER`` fields are a register of
+the harness, written under the rules of the register block: field ranges, a reserve sum of at most
+8, no reserve change while the tenant holds a key, the raise rule with its margin of four, and
+commits at least four cycles apart, as the write handshake allows. The harness keeps shadow counts
+of the ordinary and headroom keys of every tenant and source, and the settings of the last three
+cycles.
+
+The budget proof is split in four tasks so that each stays small. The counts task checks that the
+unit's counts, flags, copies of the settings and room tables follow the shadow, assuming the source
+sums and the admission rules for past cycles only. The sums task proves the headroom sums of each
+source, and the admission task the limit and conversion rules, each for the current cycle from the
+counts. The pool task assumes all of these and checks the shared pool and the reserve budget. No
+task assumes a property of the current cycle that is proved from it.
+
+The induction of the counts task was still open after 11 minutes at k = 1, and that of the pool task
+after 8 minutes at k = 4, so both run as bounded checks of 5 cycles. Five cycles from reset cannot
+fill the shared pool, so the pool and reserve rules are proved only for the first keys. The
+unbounded results of the sums and admission tasks rest on the counts invariants and hold only as far
+as they do.
+
 =============  ===========================================================  ======================  =======
 Unit           Property                                                     Result                  Time
 =============  ===========================================================  ======================  =======
@@ -320,11 +343,22 @@ Reorder buf.   covers: all slots taken, slot reused, stage full, wait,      reac
 Key buffer     free entry allocated, oldest entry popped, exact flags,      bounded, 5 cycles       72 s
                free count and empty flags against the shadow
 Key buffer     covers: free list, refill pop, recirculate and pop           reached within 12       66 s
+Key budget     counts, flags, settings copies and room tables against the    bounded, 5 cycles       50 s
+               shadow counts
+Key budget     headroom keys of each source within its headroom entries,    unbounded, k = 1        33 s
+               source counts and headroom flags
+Key budget     ordinary keys rise only within the limit of three cycles     unbounded, k = 1        34 s
+               ago, no ordinary admission while a headroom key is held
+Key budget     shared entries within the pool for the reserves seen and     bounded, 5 cycles       50 s
+               written, reserve always has budget, every key in an entry
+Key budget     covers: conversion, headroom key on each source, reserve     reached within 8        29 s
+               raise, limit cut while keys are held
 =============  ===========================================================  ======================  =======
 
 Every task runs on the yices solver through yosys-smtbmc. The times are wall-clock times of one
 ``make formal`` run with 4 jobs on a shared 8-core machine under heavy load, and the whole run took
-113 s.
+113 s. The key-budget times are from one run of that unit's five tasks side by side
+on the same machine (51 s in all), not from a whole ``make formal`` run.
 
 The scheduler bound is proved for every weight from 1 to 255. Fences and flips are held off in the
 bound tasks. Eligibility already comes from free inputs, so a pending flip only removes
@@ -337,9 +371,15 @@ invariants out. Within 5 cycles the key buffer hands out no entry from the free 
 entries are first taken in order after reset, so the reuse of freed entries is covered only in
 simulation.
 
-The admission rules of the key buffer (headroom per source, limits, backed reserves, conversion
-before new admission) are not proved formally. The list harness takes the admission flags of the key
-buffer as given, and the key-buffer checker checks the rules in simulation.
+The admission rules of the key buffer are proved at the proof size only, partly to a bound as given
+above. At the full size the checker of the budget unit carries the same rules into every simulation.
+The list harness still takes the admission flags of the key buffer as given.
+
+The proof size changes one detail of the shared count. A tenant resets to a reserve of 0 there, and
+a raise to 4 leaves the keys that the tenant admits before admission sees the raise, three at most,
+counted as shared, and their release under the new reserve does not give the entries back. The harness therefore checks that the unit's shared count is never below the keys beyond
+the reserves, rather than equal to them. At the full size every reserve is at least 4 and a tenant
+holds at most three keys while a reserve change reaches admission, so the count stays exact.
 
 Coverage
 --------

@@ -5,7 +5,7 @@
 # target, and so does a task that left no status behind.
 FORMAL_BUILD_DIR ?= $(BUILD_DIR)/formal
 FORMAL_JOBS ?= $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))
-FORMAL_UNITS := pac_pass_sched pac_result_rob pac_key_buffer
+FORMAL_UNITS := pac_pass_sched pac_result_rob pac_key_buffer pac_key_budget
 SBY ?= sby
 
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_UNITS))

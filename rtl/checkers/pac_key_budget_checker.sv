@@ -27,7 +27,8 @@ module pac_key_budget_checker
     input logic [Tenants-1:0][7:0] limit_table_q,
     input logic [Tenants-1:0][7:0] reserve_table_q,
     input logic [BudgetWidth-1:0] kb_regs_headroom_held,
-    input logic [Tenants-1:0] kb_regs_empty
+    input logic [Tenants-1:0] kb_regs_empty,
+    input logic [Tenants-1:0] kb_ig_ordinary_ok
 );
 
   default clocking @(posedge clk);
@@ -66,6 +67,36 @@ module pac_key_budget_checker
         "%0d shared entries used with a pool of %0d after the reserves", shared_used_q, pool_now
     );
 
+  // Ordinary keys beyond the reserves, for the reserves that admission sees and for
+  // the reserves as written. The count of the unit may be above the first only at
+  // the proof size, after a raise from the reset reserve of zero.
+  int shared_keys_seen;
+  int shared_keys_now;
+
+  always_comb begin
+    shared_keys_seen = 0;
+    shared_keys_now  = 0;
+    for (int tenant = 0; tenant < Tenants; tenant++) begin
+      if (int'(occupancy_q[tenant]) > int'(reserve_view[tenant])) begin
+        shared_keys_seen += int'(occupancy_q[tenant]) - int'(reserve_view[tenant]);
+      end
+      if (int'(occupancy_q[tenant]) > int'(regs_tenant_cfg[tenant].reserve)) begin
+        shared_keys_now += int'(occupancy_q[tenant]) - int'(regs_tenant_cfg[tenant].reserve);
+      end
+    end
+  end
+
+  a_shared_counted :
+  assert property (int'(shared_used_q) >= shared_keys_seen)
+  else
+    $error(
+        "%0d shared entries counted, %0d keys beyond the reserves", shared_used_q, shared_keys_seen
+    );
+
+  a_shared_keys_backed :
+  assert property (shared_keys_now <= int'(pool_now))
+  else $error("%0d keys beyond the reserves with a pool of %0d", shared_keys_now, pool_now);
+
   // The register block keeps the sum of the reserves with the reserves themselves.
   int reserve_sum;
 
@@ -96,6 +127,19 @@ module pac_key_budget_checker
     assert property (int'(source_headroom_q[source]) <= HeadroomPerSource)
     else $error("source %0d holds %0d headroom keys", source, source_headroom_q[source]);
   end
+
+  int keys_held;
+
+  always_comb begin
+    keys_held = headroom_all;
+    for (int tenant = 0; tenant < Tenants; tenant++) begin
+      keys_held += int'(occupancy_q[tenant]);
+    end
+  end
+
+  a_entries :
+  assert property (keys_held <= Entries)
+  else $error("%0d keys held in %0d entries", keys_held, Entries);
 
   a_headroom_held_reported :
   assert property (int'(kb_regs_headroom_held) == headroom_all)
@@ -129,7 +173,54 @@ module pac_key_budget_checker
   end
 
   // TENANTS
+  // Admission follows a BUFFER write BudgetCutDelay cycles after it takes effect.
+  // A key admitted in cycle n shows in the count of cycle n + 1, so the limit is
+  // taken one cycle further back. The flags leave reset low, so the budget check
+  // waits a cycle.
+  localparam int PastStages = BudgetCutDelay + 1;
+
+  logic [PastStages-1:0][   Tenants-1:0][BudgetWidth-1:0] limit_past_q;
+  logic [PastStages-1:0][   Tenants-1:0][BudgetWidth-1:0] reserve_past_q;
+  logic [   Tenants-1:0][CountWidth-1:0]                  occupancy_past_q;
+  logic                                                   flags_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      limit_past_q     <= {(PastStages * Tenants) {DefaultLimit}};
+      reserve_past_q   <= {(PastStages * Tenants) {DefaultReserve}};
+      occupancy_past_q <= '0;
+      flags_valid_q    <= 1'b0;
+    end else begin
+      for (int tenant = 0; tenant < Tenants; tenant++) begin
+        limit_past_q[0][tenant]   <= regs_tenant_cfg[tenant].limit;
+        reserve_past_q[0][tenant] <= regs_tenant_cfg[tenant].reserve;
+      end
+      for (int stage = 1; stage < PastStages; stage++) begin
+        limit_past_q[stage]   <= limit_past_q[stage-1];
+        reserve_past_q[stage] <= reserve_past_q[stage-1];
+      end
+      occupancy_past_q <= occupancy_q;
+      flags_valid_q    <= 1'b1;
+    end
+  end
+
   for (genvar tenant = 0; tenant < Tenants; tenant++) begin : g_tenant
+    a_limit_rise :
+    assert property (occupancy_q[tenant] > occupancy_past_q[tenant]
+        |-> occupancy_q[tenant] <= CountWidth'(limit_past_q[BudgetCutDelay][tenant]))
+    else
+      $error("tenant %0d rose to %0d ordinary keys above its limit", tenant, occupancy_q[tenant]);
+
+    a_convert_first :
+    assert property (headroom_q[tenant] != '0 |-> !kb_ig_ordinary_ok[tenant])
+    else $error("tenant %0d admits ordinary keys with a headroom key held", tenant);
+
+    a_reserve_budget :
+    assert property (flags_valid_q && headroom_q[tenant] == '0
+        && occupancy_q[tenant] < CountWidth'(reserve_past_q[BudgetCutDelay-1][tenant])
+        |-> kb_ig_ordinary_ok[tenant])
+    else $error("tenant %0d below its reserve has no budget", tenant);
+
     a_convert_has_headroom :
     assert property (convert_q[tenant] |-> headroom_q[tenant][convert_source_q[tenant]] != '0)
     else $error("tenant %0d converts without a headroom key", tenant);
