@@ -45,7 +45,7 @@ The interface is specified in `doc/interface.rst` and the design in `doc/design.
 
 `make lint test elab` is the test command. `.ci/run` installs what it needs and runs `make lint elab formal mutants test coverage`:
 
-- `formal` runs SymbiYosys at the proof size (`formal/`). It proves the scheduler's service bound for every weight and the reorder buffer's order and progress by k-induction, and the key-buffer lists to a depth of 5 cycles.
+- `formal` runs SymbiYosys at the proof size (`formal/`). It proves the scheduler's service bound for every weight, the reorder buffer's order and progress, and the key budget's headroom sums and admission order by k-induction, and the key-buffer lists and the budget's counts and shared pool to a depth of 5 cycles.
 - `mutants` applies the planted faults of `dv/mutants/mutants.tsv`, which are deliberate test bugs, to copies of the RTL and runs the test named for each.
 - `coverage` measures line and branch coverage of the RTL in Verilator and checks the cover points of the test plan.
 
