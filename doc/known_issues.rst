@@ -18,6 +18,8 @@ Missed targets and limits
 - Of the insert-rate tests only ``top_insert_rate_v6_s90`` places its base set with chains longer than one row (up to three rows, 1.18 on average), so in V4 inserts into longer chains are measured only by their cost per change in ``top_hitless_saturated_v4_s83``, not by a rate.
 - A tenant that sends on several sources can hold three headroom keys on each, so the residence bound of the specification passes 2,048 reorder slots for such a tenant (2,168 at limit 28 on two sources), and a short stall of its source is not excluded. The fairness tests with the flooder on two and four sources reached full share with peaks of at most about 400 results per source.
 - The register block refuses a reserve sum above 116, but the raise margin already keeps raised reserves at or below 112, so only the unit testbench can reach that rule alone.
+- Both admission flags of the key buffer are low in the first cycle after reset, so in that cycle a tenant below its reserve cannot be admitted. The budget checker allows for that cycle.
+- At the proof size, where a reserve may be 0, keys admitted under reserve 0 in the three cycles before admission sees a raise stay counted as shared after their release, so ``shared_free`` stays lower than it should. This errs on the safe side, and the proof checks the count only against a lower bound. At full size every reserve is at least 4, so the at most three keys of that window are always within it and the count stays exact.
 - The formal proofs of the key-buffer lists are bounded to 5 cycles, because k-induction did not close within the time-out. Within 5 cycles no freed key-buffer entry is reused.
 - The admission rules of the key buffer are proved only at the proof size, and there the counts they rest on and the shared pool only to 5 cycles from reset, because their k-induction did not close in 11 and 8 minutes. Beyond that the rules are checked in simulation only.
 - Verilator's line coverage counts procedural code and the arms of ``?:`` only, so logic written as plain continuous assignments is not measured by ``make coverage``. The cover points inside the engine are built only for coverage, so the simulator never evaluates them.
