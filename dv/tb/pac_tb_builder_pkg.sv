@@ -207,8 +207,10 @@ package pac_tb_builder_pkg;
       real weight;
       offset = i * TbSelectSpace;
       open_bits = 0;
+      /*verilator unroll_disable*/
       for (int p = 0; p < TbSelectSpace; p++) if (tb_bit_state[offset+p] == 8'd2) open_bits++;
       weight = 2.0 ** open_bits;
+      /*verilator unroll_disable*/
       for (int p = 0; p < TbSelectSpace; p++) begin
         case (tb_bit_state[offset+p])
           8'd0: zero[p] += weight;
@@ -217,7 +219,8 @@ package pac_tb_builder_pkg;
         endcase
       end
     end
-    foreach (score[p]) score[p] = tb_gain(zero[p], one[p], wild[p]);
+    /*verilator unroll_disable*/
+    for (int p = 0; p < TbSelectSpace; p++) score[p] = tb_gain(zero[p], one[p], wild[p]);
   endfunction
 
   // Ranking of two positions by gain. The reference leaves ties open, so the more significant bit
@@ -245,7 +248,9 @@ package pac_tb_builder_pkg;
     tb_gain_scores(rules, score);
 
     // rank each address on its own
+    /*verilator unroll_disable*/
     for (int field = 0; field < 2; field++) begin
+      /*verilator unroll_disable*/
       for (int b = 0; b < TbAddrWidth; b++) begin
         int p;
         int at;
@@ -264,7 +269,9 @@ package pac_tb_builder_pkg;
       else taken[1]++;
     end
     foreach (used[p]) used[p] = 1'b0;
+    /*verilator unroll_disable*/
     for (int field = 0; field < 2; field++) begin
+      /*verilator unroll_disable*/
       for (int n = 0; n < taken[field]; n++) begin
         int at;
         at = 0;
@@ -275,12 +282,14 @@ package pac_tb_builder_pkg;
     end
 
     // the rest of the select fields
+    /*verilator unroll_disable*/
     for (int i = 0; i < 16; i++) begin
       if (i < width) begin
         selected[i] = chosen[i];
       end else begin
         int next;
         next = -1;
+        /*verilator unroll_disable*/
         for (int p = 0; p < TbSelectSpace; p++) if (!used[p] && (next < 0 || tb_gain_ahead(score, p, next))) next = p;
         selected[i] = next;
         used[next] = 1'b1;
@@ -364,6 +373,7 @@ package pac_tb_builder_pkg;
         for (int o = cell_start[c]; o < cell_start[c+1]; o++) begin
           int offset;
           offset = replica_rule[order[o]] * TbSelectSpace;
+          /*verilator unroll_disable*/
           for (int p = 0; p < TbSelectSpace; p++) begin
             case (tb_bit_state[offset+p])
               8'd0: zero[p]++;
@@ -372,6 +382,7 @@ package pac_tb_builder_pkg;
             endcase
           end
         end
+        /*verilator unroll_disable*/
         for (int p = 0; p < TbSelectSpace; p++) begin
           total_zero[p] += zero[p];
           total_one[p] += one[p];
@@ -384,11 +395,13 @@ package pac_tb_builder_pkg;
       foreach (pushed[p]) pushed[p] = 0;
       for (int i = 0; i < count; i++) begin
         if (copies[i] > threshold || 2 * copies[i] <= threshold) continue;
+        /*verilator unroll_disable*/
         for (int p = 0; p < TbSelectSpace; p++) if (tb_bit_state[i*TbSelectSpace+p] == 8'd2) pushed[p]++;
       end
 
       // The unconditional gain breaks ties, which matters once most cells hold one replica.
       best = -1;
+      /*verilator unroll_disable*/
       for (int p = TbSelectSpace - 1; p >= 0; p--) begin
         bit allowed;
         bit best_allowed;
@@ -439,6 +452,7 @@ package pac_tb_builder_pkg;
         for (int extra = width; extra < 16; extra++) begin
           int next;
           next = -1;
+          /*verilator unroll_disable*/
           for (int p = TbSelectSpace - 1; p >= 0; p--) begin
             if (!used[p] && (next < 0 || score[p] > score[next] + 1.0e-12)) next = p;
           end

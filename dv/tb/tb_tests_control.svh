@@ -16,6 +16,7 @@ endfunction
 
 function automatic void garbage_row(int tenant, int row, ref tb_beat_t beats[$]);
   logic [RuleBits-1:0] image[SlotsPerRow];
+  /*verilator unroll_disable*/
   for (int s = 0; s < SlotsPerRow; s++) image[s] = rule_image(garbage_rule(), tenant, 1'b1);
   row_write_beats(tenant, row, image, beats);
 endfunction
@@ -169,6 +170,7 @@ function automatic void malformed_cases(int row[2], int entry[2], ref tb_update_
                   ErrLength, 1'b1, 1);
 
   // every fault found is reported, and the command counts once
+  /*verilator unroll_disable*/
   for (int s = 0; s < SlotsPerRow; s++) image[s] = rule_image(garbage_rule(), 0, 1'b1);
   image[1] = rule_image(garbage_rule(), 4, 1'b1);
   row_write_beats(0, BUCKET_ROWS, image, beats);
@@ -178,6 +180,7 @@ function automatic void malformed_cases(int row[2], int entry[2], ref tb_update_
   // rules of another tenant
   slot_write_beats(0, row[0], 0, rule_image(garbage_rule(), 1, 1'b1), beats);
   add_case(cases, "SLOT_WRITE of a tenant 1 rule for tenant 0", beats, ErrTenant);
+  /*verilator unroll_disable*/
   for (int s = 0; s < SlotsPerRow; s++) image[s] = rule_image(garbage_rule(), 0, 1'b1);
   image[SlotsPerRow-1] = rule_image(empty_rule(), 3, 1'b0);
   row_write_beats(0, row[0], image, beats);
@@ -225,6 +228,7 @@ task automatic test_update_malformed();
   logic [31:0] done_after;
   watchdog(3000000);
   reg_write(RegUpdateGap, 2);
+  /*verilator unroll_disable*/
   for (int t = 0; t < 2; t++) begin
     layout[t] = cluster_layout(seed * 7 + t, 32, 10, t * 1024, t * 64, t * 1000, malformed_rules[t]);
     check(layout[t] != null, "cluster layout failed");
@@ -294,6 +298,7 @@ task automatic test_register_errors();
       tenant_register(3, TenantStatus),
       tenant_register(3, TenantDoneCount)
   };
+  /*verilator unroll_disable*/
   for (int c = 0; c < CounterKinds; c++) begin
     read_only.push_back(counter_register(3, c, 1'b0));
     read_only.push_back(counter_register(3, c, 1'b1));
@@ -305,6 +310,7 @@ task automatic test_register_errors();
   reg_expect(RegActiveEpoch, 0, '1, "ACTIVE_EPOCH after a write");
   reg_expect(RegUpdateErrorCount, 0, '1, "UPDATE_ERROR_COUNT after a write");
   reg_expect(tenant_register(3, TenantDoneCount), 0, '1, "DONE_COUNT after a write");
+  /*verilator unroll_disable*/
   for (int c = 0; c < CounterKinds; c++) reg_expect(counter_register(3, c, 1'b0), 0, '1, "counter after a write");
 
   // unmapped addresses
@@ -327,7 +333,8 @@ task automatic test_register_errors();
     check(data === 32'h0, $sformatf("unmapped read 0x%03h: RDATA 0x%08h, 0 expected", unmapped[i], data));
     expect_slverr_write(unmapped[i], 32'hFFFF_FFFF, "unmapped");
   end
-  foreach (unaligned[i]) begin
+  /*verilator unroll_disable*/
+  for (int i = 0; i < $size(unaligned); i++) begin
     reg_read(unaligned[i], data, RespSlverr);
     check(data === 32'h0, $sformatf("unaligned read 0x%03h: RDATA 0x%08h, 0 expected", unaligned[i], data));
     expect_slverr_write(unaligned[i], 32'hFFFF_FFFF, "unaligned");
@@ -350,7 +357,8 @@ task automatic test_register_errors();
   reg_expect(RegUpdateGap, 2, '1, "UPDATE_GAP after unmapped writes");
 
   // partial strobes
-  foreach (strobes[i]) begin
+  /*verilator unroll_disable*/
+  for (int i = 0; i < $size(strobes); i++) begin
     logic [3:0] strobe;
     strobe = strobes[i];
     reg_write_strobe(RegIrqEnable, 32'h7F, strobe, RespSlverr);
@@ -364,7 +372,8 @@ task automatic test_register_errors();
   reg_write(RegIrqEnable, 32'h0);
 
   // update gap
-  foreach (bad_gaps[i]) begin
+  /*verilator unroll_disable*/
+  for (int i = 0; i < $size(bad_gaps); i++) begin
     int gap;
     gap = bad_gaps[i];
     expect_slverr_write(RegUpdateGap, gap, "UPDATE_GAP");
@@ -413,6 +422,7 @@ task automatic test_register_errors();
 
   // With every tenant idle the free shared entries are 116 less the reserves, and a raise may take
   // them less four. Tenants 0 to 14 go to RESERVE 7, a sum of 109 with 7 free.
+  /*verilator unroll_disable*/
   for (int t = 0; t < TenantCount - 1; t++) reg_write(tenant_register(t, TenantBuffer), buffer_value(24, 7, 3));
   expect_slverr_write(tenant_register(15, TenantBuffer), buffer_value(24, 8, 3), "RESERVE raised by 4 with 7 free");
   reg_expect(tenant_register(15, TenantBuffer), BufferResetValue, 32'hFFFFFF, "BUFFER after a refused RESERVE");
@@ -428,6 +438,7 @@ task automatic test_register_errors();
   reg_write(tenant_register(14, TenantBuffer), buffer_value(24, 5, 3));
   reg_write(tenant_register(15, TenantBuffer), buffer_value(24, 8, 3));
   reg_expect(tenant_register(15, TenantBuffer), buffer_value(24, 8, 3), 32'hFFFFFF, "BUFFER raised after a lower one");
+  /*verilator unroll_disable*/
   for (int t = 0; t < TenantCount; t++) reg_write(tenant_register(t, TenantBuffer), BufferResetValue);
 
   // epoch sets of an enabled tenant
@@ -467,6 +478,7 @@ task automatic test_register_errors();
   drain();
 
   // tenant 6 with four-pass keys at weight 1 behind disabled tenant 7 at weight 255
+  /*verilator unroll_disable*/
   for (int k = 0; k < ChainLimit * SlotsPerRow; k++) begin
     tb_rule_t r;
     r = empty_rule();
@@ -484,14 +496,17 @@ task automatic test_register_errors();
   chain_layout.width = 10;
   chain_layout.base = 6144;
   msb_positions(10, chain_layout.position);
+  /*verilator unroll_disable*/
   for (int e = 0; e < 1024; e++) begin
     chain_layout.index_pointer.push_back(200);
     chain_layout.index_length.push_back(ChainLimit);
     chain_layout.index_valid.push_back(1'b1);
   end
   tb_sort_rules(chain);
+  /*verilator unroll_disable*/
   for (int k = 0; k < ChainLimit; k++) begin
     chain_layout.row_number.push_back(200 + k);
+    /*verilator unroll_disable*/
     for (int s = 0; s < SlotsPerRow; s++) begin
       chain_layout.row_slot.push_back(chain[k*SlotsPerRow+s]);
       chain_layout.row_slot_valid.push_back(1'b1);
@@ -512,7 +527,9 @@ task automatic test_register_errors();
   write_region(6, moved);
 
   set_sources(1'b0, 0);
+  /*verilator unroll_disable*/
   for (int i = 0; i < 6000; i++) push_key(7, tb_lib::random_key(int'(next_random())), 1 + random_below(3));
+  /*verilator unroll_disable*/
   for (int i = 0; i < 40; i++) push_key(6, tb_lib::random_key(int'(next_random())), 0);
   repeat (400) @(posedge clk);
 
@@ -533,6 +550,7 @@ task automatic test_register_errors();
     int flips;
     judged = 1'b0;
     flips  = 0;
+    /*verilator unroll_disable*/
     for (int attempt = 0; attempt < 10 && !judged; attempt++) begin
       logic [31:0] active;
       logic [31:0] pending_before;
@@ -625,6 +643,7 @@ task automatic check_reset_values(string when);
   reg_expect(RegXoff, 0, 32'hFFFF, {when, ": XOFF"});
   reg_expect(RegBucketRows, BUCKET_ROWS, '1, {when, ": BUCKET_ROWS"});
   reg_expect(RegIndexDepth, INDEX_DEPTH, '1, {when, ": INDEX_DEPTH"});
+  /*verilator unroll_disable*/
   for (int t = 0; t < TenantCount; t++) begin
     reg_expect(tenant_register(t, TenantConfig), config_value(1'b0, DefaultWeight), 32'hFF01, $sformatf(
                "%s: tenant %0d CONFIG", when, t));
@@ -633,6 +652,7 @@ task automatic check_reset_values(string when);
     reg_expect(tenant_register(t, TenantDoneCount), 0, '1, $sformatf("%s: tenant %0d DONE_COUNT", when, t));
     reg_expect(epoch_region_register(t, 0), 0, 32'h801F_FFFF, $sformatf("%s: tenant %0d EPOCH0_REGION", when, t));
     reg_expect(epoch_region_register(t, 1), 0, 32'h801F_FFFF, $sformatf("%s: tenant %0d EPOCH1_REGION", when, t));
+    /*verilator unroll_disable*/
     for (int c = 0; c < CounterKinds; c++) begin
       reg_expect(counter_register(t, c, 1'b0), 0, '1, $sformatf("%s: tenant %0d counter %0d", when, t, c));
       reg_expect(counter_register(t, c, 1'b1), 0, 32'hFFFF, $sformatf("%s: tenant %0d counter %0d high", when, t, c));
@@ -648,6 +668,7 @@ task automatic test_reset_values();
   tb_layout layout;
   watchdog(1000000);
   check_reset_values("after the first reset");
+  /*verilator unroll_disable*/
   for (int t = 0; t < TenantCount; t++) push_keys(t, none, 8, 0);
   drain();
   check(status_total(StatusDisabled) == u_scoreboard.results, "keys before any load must all be DISABLED");
@@ -683,6 +704,7 @@ task automatic test_reset_traffic();
   string first_ports[5] = '{"key", "update", "aw", "w", "ar"};
   watchdog(3000000);
   reg_write(RegUpdateGap, 2);
+  /*verilator unroll_disable*/
   for (int t = 0; t < 2; t++) begin
     layout[t] = cluster_layout(seed * 3 + t, 32, 10, t * 1024, t * 64, t * 1000, rules[t]);
     check(layout[t] != null, "cluster layout failed");
@@ -716,6 +738,7 @@ task automatic test_reset_traffic();
           logic [RuleBits-1:0] image[SlotsPerRow];
           int slot_row;
           slot_row = layout[0].index_pointer[entry0];
+          /*verilator unroll_disable*/
           for (int s = 0; s < SlotsPerRow; s++)
           image[s] = rule_image(layout[0].row_slot[s], 0, layout[0].row_slot_valid[s]);
           if (k % 2 == 0) row_write_beats(0, layout[0].row_number[0], image, beats);

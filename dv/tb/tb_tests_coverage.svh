@@ -5,6 +5,7 @@
   task automatic write_rows_by_slot(int tenant, tb_layout layout);
     tb_beat_t beats[$];
     foreach (layout.row_number[k]) begin
+      /*verilator unroll_disable*/
       for (int s = 0; s < SlotsPerRow; s++) begin
         slot_write_beats(tenant, layout.row_number[k], s,
                          rule_image(layout.row_slot[k*SlotsPerRow+s], tenant, layout.row_slot_valid[k*SlotsPerRow+s]),
@@ -33,6 +34,7 @@
       rules.push_back(bucket[i]);
     end
 
+    /*verilator unroll_disable*/
     for (int i = 0; i < 12; i++) begin
       tb_rule_t low;
       tb_rule_t high;

@@ -25,6 +25,7 @@
   task automatic flood_plan(int flooder, int weight[TenantCount], int mask[TenantCount]);
     traffic_reset_state();
     load_all_mixed(weight);
+    /*verilator unroll_disable*/
     for (int t = 0; t < TenantCount; t++) begin
       traffic_backlog[t] = NeighbourBacklog;
       traffic_mix[t] = '{1, 0, 0, 0};
@@ -39,6 +40,7 @@
 
   // PASS WINDOWS
   task automatic part_begin();
+    /*verilator unroll_disable*/
     for (int t = 0; t < TenantCount; t++) traffic_starved[t] = 0;
     traffic_measuring = 1'b1;
     snapshot_passes(1'b0);
@@ -47,8 +49,10 @@
   task automatic part_end(int part, string name);
     snapshot_passes(1'b1);
     traffic_measuring = 1'b0;
+    /*verilator unroll_disable*/
     for (int t = 0; t < TenantCount; t++) part_passes[part][t] = window_passes(t);
     part_cycles[part] = longint'(window_cycles());
+    /*verilator unroll_disable*/
     for (int t = 0; t < TenantCount; t++)
     check(traffic_starved[t] == 0, $sformatf(
           "%s: tenant %0d had no key waiting in %0d cycles of part %0d, so it was not backlogged", name, t,
@@ -67,6 +71,7 @@
     total = 0;
     weight_sum = 0;
     count = 0;
+    /*verilator unroll_disable*/
     for (int t = 0; t < TenantCount; t++) begin
       if (!included[t]) continue;
       total += passes[t];
@@ -77,6 +82,7 @@
              real'(total) / real'(cycles));
     worst = 10.0;
     worst_tenant = -1;
+    /*verilator unroll_disable*/
     for (int t = 0; t < TenantCount; t++) begin
       real share;
       real ratio;
@@ -109,6 +115,7 @@
     report_stalls(name);
     check_occupancy(name);
     check(sender_errors == 0, $sformatf("%s: %0d keys started against key_xoff", name, sender_errors));
+    /*verilator unroll_disable*/
     for (int t = 0; t < TenantCount; t++) check_counters(t, 1'b0);
   endtask
 
@@ -177,6 +184,7 @@
     reg_read(tenant_register(0, TenantBuffer), data);
     check(data === buffer_value(LimitMin, DefaultReserve, DefaultXoffLevel), $sformatf(
           "%s: BUFFER of the flooder reads 0x%08h after the cut", name, data));
+    /*verilator unroll_disable*/
     for (int t = 0; t < TenantCount; t++) part_passes[1][t] = 0;
     begin
       longint whole_start[TenantCount];
@@ -186,8 +194,10 @@
       snapshot_passes(1'b0);
       repeat (FloodWindow / 2) @(posedge clk);
       part_end(1, name);
+      /*verilator unroll_disable*/
       for (int t = 0; t < TenantCount; t++) part_passes[0][t] = window_end[t] - whole_start[t];
       part_cycles[0] = 0;
+      /*verilator unroll_disable*/
       for (int t = 0; t < TenantCount; t++) part_cycles[0] += window_end_cycle[t] - whole_start_cycle[t];
       part_cycles[0] /= longint'(TenantCount);
     end
@@ -212,6 +222,7 @@
     foreach (mask[t]) mask[t] = 1 << (t / 4);
     flood_plan(0, weight, mask);
     set_buffer(0, 12, DefaultReserve, DefaultXoffLevel);
+    /*verilator unroll_disable*/
     for (int t = 1; t < TenantCount - 1; t++) set_buffer(t, 6, 6, DefaultXoffLevel);
     traffic_paused[15] = 1'b1;
     start_feeding();
@@ -259,11 +270,13 @@
     repeat (FloodWindow) @(posedge clk);
     part_end(0, name);
     worst = judge_shares(name, 0, included, part_passes[0], part_cycles[0], 1'b0);
+    /*verilator unroll_disable*/
     for (int s = 0; s < SourceCount; s++) begin
       real sum;
       int count;
       sum = 0.0;
       count = 0;
+      /*verilator unroll_disable*/
       for (int t = 1; t < TenantCount; t++) begin
         if (!traffic_source_mask[t][s]) continue;
         sum += real'(part_passes[0][t]);
@@ -301,11 +314,13 @@
     mask[14] = 8;
     mask[15] = 1;
     flood_plan(-1, weight, mask);
+    /*verilator unroll_disable*/
     for (int t = 0; t < 12; t++) begin
       set_buffer(t, LimitMax, DefaultReserve, DefaultXoffLevel);
       traffic_mix[t] = '{0, 0, 0, 1};
       traffic_backlog[t] = FloodBacklog;
     end
+    /*verilator unroll_disable*/
     for (int t = 13; t < TenantCount; t++) set_buffer(t, LimitMin, ReserveMin, ReserveMin - 1);
     traffic_backlog[12] = 0;
     model_release_lag[14] = 16;
@@ -331,6 +346,7 @@
     stall_guard[3] = 1'b0;
     check_idle_xoff("after traffic");
 
+    /*verilator unroll_disable*/
     for (int t = 12; t < TenantCount; t++)
     $display("%s: tenant %0d results %0d, key_xoff judged low %0d and high %0d cycles, held at least %0d", name, t,
              tenant_results(t), xoff_low_checks[t], xoff_high_checks[t], occupancy_lo_max[t]);
@@ -347,15 +363,18 @@
     check(xoff_low_checks[12] >= 1000 && xoff_high_checks[12] == 0, $sformatf(
           "%s: idle tenant 12 judged low in %0d and high in %0d cycles", name, xoff_low_checks[12],
           xoff_high_checks[12]));
+    /*verilator unroll_disable*/
     for (int t = 13; t < TenantCount; t++)
     check(tenant_results(t) >= 100, $sformatf("%s: only %0d results of tenant %0d", name, tenant_results(t), t));
 
     // BACKPRESSURE of the single-source tenants
+    /*verilator unroll_disable*/
     for (int t = 14; t < TenantCount; t++) begin
       read_counter(t, CounterBackpressure, value);
       $display("%s: tenant %0d BACKPRESSURE %0d", name, t, value);
       check(value == 0, $sformatf("%s: tenant %0d met budget with every key, yet BACKPRESSURE is %0d", name, t, value));
     end
+    /*verilator unroll_disable*/
     for (int t = 0; t < TenantCount; t++) begin
       read_counter(t, CounterBackpressure, value);
       check(value >= backpressure_lo[t] && value <= backpressure_hi[t], $sformatf(
@@ -365,11 +384,13 @@
 
     // Tenant 14 holds at most its RESERVE, so each key waits for at most that many grants.
     others_weight = 0;
+    /*verilator unroll_disable*/
     for (int t = 0; t < TenantCount; t++) if (t != 14) others_weight += weight[t];
     latency_bound = IdleLatencyTarget + SourceCount + ReserveMin * (others_weight + 15);
     $display("%s: tenant 14 worst latency %0d cycles, bound %0d", name, guard_latency_max, latency_bound);
     check(guard_latency_max <= longint'(latency_bound), $sformatf(
           "%s: tenant 14 waited %0d cycles for a result, bound %0d", name, guard_latency_max, latency_bound));
+    /*verilator unroll_disable*/
     for (int t = 0; t < TenantCount; t++) check_counters(t, 1'b0);
   endtask
 

@@ -37,6 +37,7 @@ task automatic test_all_tenants();
   reg_write(RegUpdateGap, 2);
   $display("all_tenants: %0d tenants, %0d rules each", tenants, rule_count);
 
+  /*verilator unroll_disable*/
   for (int t = 0; t < tenants; t++) begin
     layout = cluster_layout(seed * 31 + t, rule_count, 10, t * 1024, t * rows_per_tenant, t * 1000, rules[t]);
     check(layout != null, $sformatf("cluster layout for tenant %0d failed", t));
@@ -45,11 +46,15 @@ task automatic test_all_tenants();
   end
 
   // own keys, then keys made from the next tenant's rules to probe isolation
+  /*verilator unroll_disable*/
   for (int round = 0; round < 3; round++) begin
+    /*verilator unroll_disable*/
     for (int t = 0; t < tenants; t++) push_keys(t, rules[t], 60, 75);
+    /*verilator unroll_disable*/
     for (int t = 0; t < tenants; t++) push_keys(t, rules[(t+1)%tenants], 15, 100);
   end
   drain();
+  /*verilator unroll_disable*/
   for (int t = 0; t < tenants; t++) check_counters(t, 1'b1);
 endtask
 
@@ -63,6 +68,7 @@ task automatic test_backpressure();
   u_update.gap_percent = 30;
   u_axil.delay_limit = 4;
   reg_write(RegUpdateGap, 3);
+  /*verilator unroll_disable*/
   for (int t = 0; t < tenants; t++) begin
     int limit;
     int level;
@@ -80,15 +86,18 @@ task automatic test_backpressure();
   u_source2.honour_xoff = 1'b0;
   u_source3.honour_xoff = 1'b0;
   u_sink.ready_percent  = 35;
+  /*verilator unroll_disable*/
   for (int t = 0; t < tenants; t++) push_keys(t, rules[t], 200, 70);
   repeat (1500) @(posedge clk);
 
   // result port stopped outright for a while
   u_sink.stall = 1'b1;
+  /*verilator unroll_disable*/
   for (int t = 0; t < tenants; t++) push_keys(t, rules[t], 100, 70);
   repeat (600) @(posedge clk);
   u_sink.stall = 1'b0;
   drain(400000);
+  /*verilator unroll_disable*/
   for (int t = 0; t < tenants; t++) check_counters(t, 1'b1);
 endtask
 
@@ -110,6 +119,7 @@ task automatic test_latency();
 
   worst = 0;
   best  = 1000;
+  /*verilator unroll_disable*/
   for (int i = 0; i < 24; i++) begin
     longint results_before;
     results_before = u_scoreboard.results;
@@ -120,6 +130,7 @@ task automatic test_latency();
     repeat (40) @(posedge clk);
   end
   disabled_worst = 0;
+  /*verilator unroll_disable*/
   for (int i = 0; i < 4; i++) begin
     longint results_before;
     results_before = u_scoreboard.results;
@@ -149,6 +160,7 @@ task automatic test_chain_last_slot();
   pointer = 16;
 
   // every slot but the last holds an exact destination that the probe keys avoid
+  /*verilator unroll_disable*/
   for (int k = 0; k < count; k++) begin
     tb_rule_t r;
     r = empty_rule();
@@ -174,13 +186,16 @@ task automatic test_chain_last_slot();
   layout.width = 10;
   layout.base = 0;
   msb_positions(10, layout.position);
+  /*verilator unroll_disable*/
   for (int e = 0; e < 1024; e++) begin
     layout.index_pointer.push_back(pointer);
     layout.index_length.push_back(ChainLimit);
     layout.index_valid.push_back(1'b1);
   end
+  /*verilator unroll_disable*/
   for (int k = 0; k < ChainLimit; k++) begin
     layout.row_number.push_back(pointer + k);
+    /*verilator unroll_disable*/
     for (int s = 0; s < SlotsPerRow; s++) begin
       layout.row_slot.push_back(chain[k*SlotsPerRow+s]);
       layout.row_slot_valid.push_back(1'b1);
@@ -207,6 +222,7 @@ task automatic test_chain_last_slot();
     $display("idle four-pass latency, last slot hit: %0d cycles", four_pass);
   end
 
+  /*verilator unroll_disable*/
   for (int i = 0; i < 200; i++) begin
     tb_key_t key;
     int kind;
@@ -242,6 +258,7 @@ task automatic test_wildcard_replicated();
   reg_write(RegUpdateGap, 2);
   wildcard_count = (SlotsPerRow == 8) ? 20 : 9;
   tb_lib::gen_cluster(24, 2, 10, seed, 0, rules);
+  /*verilator unroll_disable*/
   for (int k = 0; k < wildcard_count; k++) begin
     tb_rule_t r;
     r = empty_rule();
@@ -288,6 +305,7 @@ task automatic test_spill_tie();
   end
 
   // spill copies with a wildcard destination, same priority, one index below or above
+  /*verilator unroll_disable*/
   for (int i = 0; i < 12; i++) begin
     tb_rule_t r;
     r = bucket[2*i];
@@ -383,6 +401,7 @@ task automatic test_hitless_update();
       end
     end
     begin
+      /*verilator unroll_disable*/
       for (int step = 0; step < 24; step++) begin
         tb_rule_t next[$];
         tb_rule_t changed;
@@ -414,6 +433,7 @@ task automatic test_hitless_update();
           logic [RuleBits-1:0] image[SlotsPerRow];
           int row;
           row = whole.index_pointer[entry];
+          /*verilator unroll_disable*/
           for (int s = 0; s < SlotsPerRow; s++)
           image[s] = rule_image(whole.row_slot[row*SlotsPerRow+s], 0, whole.row_slot_valid[row*SlotsPerRow+s]);
           row_write_beats(0, current_pointer[entry], image, beats);
@@ -428,10 +448,12 @@ task automatic test_hitless_update();
 
         // shadow rows, then the swap
         if (whole.index_valid[entry]) begin
+          /*verilator unroll_disable*/
           for (int k = 0; k < whole.index_length[entry]; k++) begin
             int row;
             logic [RuleBits-1:0] image[SlotsPerRow];
             row = whole.index_pointer[entry] + k;
+            /*verilator unroll_disable*/
             for (int s = 0; s < SlotsPerRow; s++)
             image[s] = rule_image(whole.row_slot[row*SlotsPerRow+s], 0, whole.row_slot_valid[row*SlotsPerRow+s]);
             row_write_beats(0, free_row + k, image, beats);
@@ -461,6 +483,7 @@ endtask
 function automatic int tb_rule_select_entry(tb_rule_t r, int position[16], int width);
   int entry;
   entry = 0;
+  /*verilator unroll_disable*/
   for (int j = 0; j < width; j++) begin
     int fixed;
     fixed = tb_rule_select_bit(r, position[j]);
@@ -486,6 +509,7 @@ task automatic test_mask_change();
   load_tenant(0, layout[0], rules);
 
   // top destination bits in the other order, one bit wider
+  /*verilator unroll_disable*/
   for (int i = 0; i < 16; i++) position[i] = (i < 11) ? AddressBits - 1 - i : 0;
   layout[1] = tb_lib::spread_layout(rules, position, 11, 2048, layout[0].rows_used + 16, BUCKET_ROWS, 1 << 16);
   check(layout[1] != null, "second layout failed");
@@ -502,6 +526,7 @@ task automatic test_mask_change();
       end
     end
     begin
+      /*verilator unroll_disable*/
       for (int step = 0; step < 4; step++) begin
         logic [31:0] data;
         logic [31:0] done_before;

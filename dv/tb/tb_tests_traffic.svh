@@ -61,6 +61,7 @@
     first_index = tenant * 200;
 
     // fillers, in descending priority across the three rows
+    /*verilator unroll_disable*/
     for (int k = 0; k < (MixedRows - 1) * SlotsPerRow; k++) begin
       tb_rule_t r;
       r = wildcard_rule(4000 - k, first_index + k, random_below(256));
@@ -70,6 +71,7 @@
     end
 
     // live row, repeated priorities so that the index decides some ties
+    /*verilator unroll_disable*/
     for (int k = 0; k < SlotsPerRow; k++) begin
       tb_rule_t r;
       r = wildcard_rule(100 * random_below(16), first_index + 100 + k, random_below(256));
@@ -86,13 +88,16 @@
     layout.width = MixedWidth;
     layout.base = tenant * (1 << MixedWidth);
     msb_positions(MixedWidth, layout.position);
+    /*verilator unroll_disable*/
     for (int row = 0; row < MixedRows; row++) begin
       layout.row_number.push_back(first_row + row);
+      /*verilator unroll_disable*/
       for (int s = 0; s < SlotsPerRow; s++) begin
         layout.row_slot.push_back(row < MixedRows - 1 ? filler[row*SlotsPerRow+s] : live[s]);
         layout.row_slot_valid.push_back(1'b1);
       end
     end
+    /*verilator unroll_disable*/
     for (int entry = 0; entry < (1 << MixedWidth); entry++) begin
       int length;
       length = 1 + entry % MixedRows;
@@ -129,13 +134,16 @@
   function automatic int layout_passes(tb_layout layout, tb_key_t key);
     int entry;
     entry = 0;
+    /*verilator unroll_disable*/
     for (int i = 0; i < layout.width; i++) if (tb_key_select_bit(key, layout.position[i])) entry |= 1 << i;
     if (!layout.index_valid[entry]) return 1;
+    /*verilator unroll_disable*/
     for (int k = 0; k < layout.index_length[entry]; k++) begin
       int slot_base;
       slot_base = -1;
       foreach (layout.row_number[r]) if (layout.row_number[r] == layout.index_pointer[entry] + k) slot_base = r * SlotsPerRow;
       if (slot_base < 0) return -1;
+      /*verilator unroll_disable*/
       for (int s = 0; s < SlotsPerRow; s++)
       if (layout.row_slot_valid[slot_base+s] && tb_rule_matches(layout.row_slot[slot_base+s], key)) return k + 1;
     end
@@ -157,6 +165,7 @@
   bit     traffic_measuring = 1'b0;
 
   function automatic void clear_plan();
+    /*verilator unroll_disable*/
     for (int t = 0; t < TenantCount; t++) begin
       traffic_mix[t] = '{1, 1, 1, 1};
       traffic_source_mask[t] = 15;
@@ -170,6 +179,7 @@
   function automatic longint tenant_results(int tenant);
     longint total;
     total = 0;
+    /*verilator unroll_disable*/
     for (int s = 0; s < 4; s++) total += u_scoreboard.status_count[tenant][s];
     return total;
   endfunction
@@ -202,9 +212,11 @@
     int passes;
     int sources[$];
     total = 0;
+    /*verilator unroll_disable*/
     for (int p = 0; p < 4; p++) total += traffic_mix[tenant][p];
     roll = random_below(total);
     passes = 1;
+    /*verilator unroll_disable*/
     for (int p = 0; p < 4; p++) begin
       if (roll < traffic_mix[tenant][p]) begin
         passes = p + 1;
@@ -212,6 +224,7 @@
       end
       roll -= traffic_mix[tenant][p];
     end
+    /*verilator unroll_disable*/
     for (int s = 0; s < SourceCount; s++) if (traffic_source_mask[tenant][s]) sources.push_back(s);
     push_key(tenant, mixed_key(tenant, passes), sources[random_below(sources.size())]);
     traffic_pushed[tenant]++;
@@ -220,6 +233,7 @@
   // Keeps every planned tenant's upstream queue topped up until traffic_feeding drops.
   task automatic traffic_feed(int generation);
     while (traffic_feeding && generation == traffic_generation) begin
+      /*verilator unroll_disable*/
       for (int t = 0; t < TenantCount; t++) begin
         if (traffic_paused[t]) continue;
         if (traffic_backlog[t] > 0)
@@ -245,6 +259,7 @@
 
   always @(posedge clk) begin
     if (traffic_measuring) begin
+      /*verilator unroll_disable*/
       for (int t = 0; t < TenantCount; t++)
       if (traffic_backlog[t] > 0 && !traffic_paused[t] && traffic_pushed[t] == u_scoreboard.accepted[t])
         traffic_starved[t]++;
@@ -260,6 +275,7 @@
 
   always @(posedge clk) begin
     if (rst_n) begin
+      /*verilator unroll_disable*/
       for (int s = 0; s < SourceCount; s++) if (key_tvalid[s] && key_tready[s]) source_taken[s]++;
       if (result_tvalid && result_tready) begin
         tb_result_t result;
@@ -268,6 +284,7 @@
         last_result_cycle = cycle;
         last_result_tenant = result.tenant;
       end
+      /*verilator unroll_disable*/
       for (int s = 0; s < SourceCount; s++)
       if (source_taken[s] - source_answered[s] > source_outstanding_max[s])
         source_outstanding_max[s] = source_taken[s] - source_answered[s];
@@ -298,6 +315,7 @@
       honoured_before = '0;
       foreach (xoff_past[w]) xoff_past[w] = '0;
     end else begin
+      /*verilator unroll_disable*/
       for (int s = 0; s < SourceCount; s++) begin
         int window;
         bit honours;
@@ -316,6 +334,7 @@
         port_holding[s] = key_tvalid[s] && !key_tready[s];
         honoured_before[s] = honours;
       end
+      /*verilator unroll_disable*/
       for (int w = 7; w > 0; w--) xoff_past[w] = xoff_past[w-1];
       xoff_past[0] = key_xoff;
     end
@@ -335,6 +354,7 @@
   int     slice_newer  [SourceCount];
 
   function automatic void clear_stalls();
+    /*verilator unroll_disable*/
     for (int s = 0; s < SourceCount; s++) begin
       stall_run[s] = 0;
       stall_longest[s] = 0;
@@ -349,6 +369,7 @@
     if (!rst_n || u_scoreboard.in_reset) begin
       foreach (stall_run[s]) stall_run[s] = 0;
     end else begin
+      /*verilator unroll_disable*/
       for (int s = 0; s < SourceCount; s++) begin
         if (key_tvalid[s] && key_tready[s]) begin
           tb_port_key_t item;
@@ -374,6 +395,7 @@
   end
 
   function automatic void report_stalls(string name);
+    /*verilator unroll_disable*/
     for (int s = 0; s < SourceCount; s++)
     $display("%s: source %0d longest run of key_tready low with reorder slots free %0d cycles (head tenant %0d), %0d cycles of certain head waits, %0d keys started",
              name, s, stall_longest[s], stall_tenant[s], stall_cycles[s], sender_starts[s]);
@@ -389,12 +411,17 @@
     return traffic_source_mask[tenant] != 0 && (traffic_backlog[tenant] > 0 || traffic_cap[tenant] > 0);
   endfunction
 
-  function automatic real reorder_bound(int tenant);
+  function automatic int traffic_weight_sum();
     int weight_sum;
+    weight_sum = 0;
+    /*verilator unroll_disable*/
+    for (int t = 0; t < TenantCount; t++) if (has_traffic(t)) weight_sum += traffic_weight[t];
+    return weight_sum;
+  endfunction
+
+  function automatic real reorder_bound(int tenant, int weight_sum);
     int head;
     real residence;
-    weight_sum = 0;
-    for (int t = 0; t < TenantCount; t++) if (has_traffic(t)) weight_sum += traffic_weight[t];
     head = HeadroomPerSource * $countones(4'(traffic_source_mask[tenant]));
     residence = real'((traffic_limit_max[tenant] + head) * traffic_layout[tenant].largest_chain) * real'(weight_sum) /
         real'(traffic_weight[tenant]);
@@ -402,15 +429,29 @@
   endfunction
 
   task automatic check_occupancy(string name);
+    bit  active[TenantCount];
+    real tenant_bound[TenantCount];
+    int  weight_sum;
+
+    // Bound of each tenant
+    weight_sum = traffic_weight_sum();
+    /*verilator unroll_disable*/
+    for (int t = 0; t < TenantCount; t++) begin
+      active[t] = has_traffic(t);
+      tenant_bound[t] = active[t] ? reorder_bound(t, weight_sum) : 0.0;
+    end
+
+    /*verilator unroll_disable*/
     for (int s = 0; s < SourceCount; s++) begin
       real bound;
       int  bound_tenant;
       longint ports_bound;
       bound = 0.0;
       bound_tenant = -1;
+      /*verilator unroll_disable*/
       for (int t = 0; t < TenantCount; t++) begin
-        if (has_traffic(t) && traffic_source_mask[t][s] && reorder_bound(t) > bound) begin
-          bound = reorder_bound(t);
+        if (active[t] && traffic_source_mask[t][s] && tenant_bound[t] > bound) begin
+          bound = tenant_bound[t];
           bound_tenant = t;
         end
       end
@@ -442,6 +483,7 @@
 
   always @(posedge clk) begin
     if (expect_counting && rst_n) begin
+      /*verilator unroll_disable*/
       for (int s = 0; s < SourceCount; s++) begin
         if (key_tvalid[s] && key_tready[s]) begin
           tb_port_key_t item;
@@ -512,6 +554,7 @@
   int     occupancy_lo_max[TenantCount];
 
   function automatic void model_defaults();
+    /*verilator unroll_disable*/
     for (int t = 0; t < TenantCount; t++) begin
       model_limit[t] = DefaultLimit;
       model_reserve[t] = DefaultReserve;
@@ -539,6 +582,7 @@
     int shared_used;
     reserve_sum = 0;
     shared_used = 0;
+    /*verilator unroll_disable*/
     for (int t = 0; t < TenantCount; t++) begin
       int ordinary;
       ordinary = upper ? held[t] - model_head_max[t] : held[t];
@@ -546,6 +590,7 @@
       shared[t] = ordinary > model_reserve[t] ? ordinary - model_reserve[t] : 0;
       shared_used += shared[t];
     end
+    /*verilator unroll_disable*/
     for (int t = 0; t < TenantCount; t++) begin
       int own;
       int pool;
@@ -577,6 +622,7 @@
     total_lo = 0;
     shared_lo = 0;
     reserve_sum = 0;
+    /*verilator unroll_disable*/
     for (int t = 0; t < TenantCount; t++) begin
       longint released;
       longint held;
@@ -603,6 +649,7 @@
 
     model_budgets(occupancy_hi, budget_lo);
     model_budgets(occupancy_lo, budget_hi, 1'b1);
+    /*verilator unroll_disable*/
     for (int t = 0; t < TenantCount; t++) begin
       ring_budget_lo[here][t] = budget_lo[t];
       ring_budget_hi[here][t] = budget_hi[t];
@@ -610,12 +657,14 @@
     if (step < ModelFirstStep + ModelSlack) return;
 
     // key_xoff follows the budget a cycle late
+    /*verilator unroll_disable*/
     for (int t = 0; t < TenantCount; t++) begin
       int lowest;
       int highest;
       bit xoff;
       lowest  = budget_lo[t];
       highest = budget_hi[t];
+      /*verilator unroll_disable*/
       for (int back = 1; back <= ModelSlack; back++) begin
         int k;
         k = (step - back) % ModelRing;
@@ -661,16 +710,20 @@
     begin
       int middle;
       middle = step - StallSpan - 1;
+      /*verilator unroll_disable*/
       for (int t = 0; t < TenantCount; t++) begin
         int highest;
         bit stalled_head;
         highest = 0;
+        /*verilator unroll_disable*/
         for (int k = middle - ModelSlack / 2; k <= middle + ModelSlack / 2; k++)
         if (ring_budget_hi[k%ModelRing][t] > highest) highest = ring_budget_hi[k%ModelRing][t];
         stalled_head = 1'b0;
+        /*verilator unroll_disable*/
         for (int s = 0; s < SourceCount; s++) begin
           bit low_throughout;
           low_throughout = 1'b1;
+          /*verilator unroll_disable*/
           for (int k = middle - 1; k <= middle + StallSpan; k++) if (ring_tready[k%ModelRing][s]) low_throughout = 1'b0;
           if (ring_pair[middle%ModelRing][s] == t && ring_rob_free[middle%ModelRing][s] && low_throughout)
             stalled_head = 1'b1;
@@ -684,6 +737,7 @@
   function automatic void model_sample();
     int here;
     here = model_step % ModelRing;
+    /*verilator unroll_disable*/
     for (int s = 0; s < SourceCount; s++) begin
       if (key_tvalid[s] && key_tready[s]) begin
         tb_port_key_t item;
@@ -698,19 +752,23 @@
       result = result_unpack(result_tdata);
       model_done[result.tenant]++;
     end
+    /*verilator unroll_disable*/
     for (int t = 0; t < TenantCount; t++) begin
       int recent;
       recent = 0;
+      /*verilator unroll_disable*/
       for (int s = 0; s < SourceCount; s++) recent += int'(model_recent[s][0] == t) + int'(model_recent[s][1] == t);
       ring_taken[here][t] = model_taken[t];
       ring_admitted[here][t] = model_taken[t] - longint'(recent);
       ring_done[here][t] = model_done[t];
       ring_in_slice[here][t] = recent != 0;
     end
+    /*verilator unroll_disable*/
     for (int s = 0; s < SourceCount; s++)
     ring_pair[here][s] = (model_recent[s][0] == model_recent[s][1]) ? model_recent[s][1] : -1;
     ring_xoff[here] = key_xoff;
     ring_tready[here] = key_tready;
+    /*verilator unroll_disable*/
     for (int s = 0; s < SourceCount; s++) ring_rob_free[here][s] = source_taken[s] - source_answered[s] < RobSlotCount - 4;
     if (model_step >= ModelLag + ModelFirstStep) model_evaluate(model_step - ModelLag);
     model_step++;
@@ -718,6 +776,7 @@
 
   function automatic void model_start();
     model_step = 0;
+    /*verilator unroll_disable*/
     for (int t = 0; t < TenantCount; t++) begin
       model_taken[t] = u_scoreboard.accepted[t];
       model_done[t] = tenant_results(t);
@@ -728,6 +787,7 @@
       occupancy_lo_max[t] = 0;
       model_head_max[t] = HeadroomPerSource * $countones(4'(traffic_source_mask[t]));
     end
+    /*verilator unroll_disable*/
     for (int s = 0; s < SourceCount; s++) model_recent[s] = '{-1, -1};
     model_on = 1'b1;
   endfunction
@@ -748,6 +808,7 @@
     logic [TenantCount-1:0] expected;
     logic [31:0] data;
     repeat (4) @(posedge clk);
+    /*verilator unroll_disable*/
     for (int t = 0; t < TenantCount; t++) expected[t] = idle_budget(t) <= model_level[t];
     check(key_xoff === expected, $sformatf("%s: key_xoff %04h with an empty buffer, %04h expected", when, key_xoff,
                                            expected));
@@ -763,6 +824,7 @@
 
   // Each counter is read at the same offset in both snapshots, so every tenant's window has the same length.
   task automatic snapshot_passes(bit at_end);
+    /*verilator unroll_disable*/
     for (int t = 0; t < TenantCount; t++) begin
       longint value;
       longint at;
@@ -785,6 +847,7 @@
   function automatic real window_cycles();
     longint span;
     span = 0;
+    /*verilator unroll_disable*/
     for (int t = 0; t < TenantCount; t++) span += window_end_cycle[t] - window_start_cycle[t];
     return real'(span) / real'(TenantCount);
   endfunction
@@ -807,6 +870,7 @@
     longint last;
     first = window_start_cycle[0];
     last  = window_end_cycle[0];
+    /*verilator unroll_disable*/
     for (int t = 1; t < TenantCount; t++) begin
       if (window_start_cycle[t] < first) first = window_start_cycle[t];
       if (window_end_cycle[t] > last) last = window_end_cycle[t];
@@ -817,6 +881,7 @@
   function automatic longint window_union_passes();
     longint passes;
     passes = 0;
+    /*verilator unroll_disable*/
     for (int t = 0; t < TenantCount; t++) passes += window_passes(t);
     return passes;
   endfunction
@@ -824,12 +889,14 @@
   // Measures the PASS counters over a window with every backlogged tenant kept busy.
   task automatic measure_window(int warmup, int length);
     repeat (warmup) @(posedge clk);
+    /*verilator unroll_disable*/
     for (int t = 0; t < TenantCount; t++) traffic_starved[t] = 0;
     traffic_measuring = 1'b1;
     snapshot_passes(1'b0);
     repeat (length) @(posedge clk);
     snapshot_passes(1'b1);
     traffic_measuring = 1'b0;
+    /*verilator unroll_disable*/
     for (int t = 0; t < TenantCount; t++)
     check(traffic_starved[t] == 0, $sformatf(
           "tenant %0d had no key waiting in %0d cycles of the window, so it was not backlogged",
@@ -841,6 +908,7 @@
   task automatic traffic_reset_state();
     clear_plan();
     model_defaults();
+    /*verilator unroll_disable*/
     for (int t = 0; t < TenantCount; t++) begin
       traffic_pushed[t] = u_scoreboard.accepted[t];
       expect_enabled[t] = 1'b0;
@@ -848,12 +916,14 @@
       expect_hits[t] = 0;
       expect_misses[t] = 0;
     end
+    /*verilator unroll_disable*/
     for (int s = 0; s < SourceCount; s++) source_outstanding_max[s] = 0;
     clear_stalls();
   endtask
 
   task automatic load_all_mixed(int weight[TenantCount]);
     reg_write(RegUpdateGap, 2);
+    /*verilator unroll_disable*/
     for (int t = 0; t < TenantCount; t++) begin
       load_mixed(t, weight[t]);
       expect_enabled[t] = 1'b1;
@@ -868,6 +938,7 @@
     traffic_reset_state();
     foreach (weight[t]) weight[t] = 1 + t % 4;
     load_all_mixed(weight);
+    /*verilator unroll_disable*/
     for (int t = 0; t < TenantCount; t++) traffic_backlog[t] = 12;
     start_feeding();
     measure_window(3000, 40000);
@@ -882,6 +953,7 @@
           window_union_passes(),
           window_union_cycles()
           ));
+    /*verilator unroll_disable*/
     for (int t = 0; t < TenantCount; t++) check_counters(t, 1'b0);
   endtask
 
@@ -904,6 +976,7 @@
     foreach (weight[t]) weight[t] = 1;
     load_all_mixed(weight);
     flooder = 0;
+    /*verilator unroll_disable*/
     for (int t = 0; t < TenantCount; t++) begin
       traffic_backlog[t] = 16;
       traffic_mix[t] = '{1, 0, 0, 0};
@@ -922,12 +995,14 @@
     check(sender_errors == 0, $sformatf("%s: %0d keys started against key_xoff", name, sender_errors));
 
     total = 0;
+    /*verilator unroll_disable*/
     for (int t = 0; t < TenantCount; t++) total += window_passes(t);
     share = real'(total) / real'(TenantCount);
     worst = 10.0;
     worst_tenant = -1;
     $display("%s: %0.1f cycles, %0d passes (%0.4f per cycle), share %0.1f passes per tenant", name, window_cycles(),
              total, real'(total) / window_cycles(), share);
+    /*verilator unroll_disable*/
     for (int t = 0; t < TenantCount; t++) begin
       real ratio;
       ratio = real'(window_passes(t)) / share;
@@ -940,6 +1015,7 @@
     end
     $display("%s: lowest share of a tenant other than the flooder is %0.3f (tenant %0d), target %0.2f", name, worst,
              worst_tenant, FairShareTarget);
+    /*verilator unroll_disable*/
     for (int t = 0; t < TenantCount; t++)
     if (t != flooder)
       check(real'(window_passes(t)) >= FairShareTarget * share, $sformatf(
@@ -951,6 +1027,7 @@
             share,
             FairShareTarget
             ));
+    /*verilator unroll_disable*/
     for (int t = 0; t < TenantCount; t++) check_counters(t, 1'b0);
   endtask
 
@@ -970,8 +1047,10 @@
     traffic_reset_state();
     foreach (weight[t]) weight[t] = 255;
     set_buffer(0, LimitMax, 4, DefaultXoffLevel);
+    /*verilator unroll_disable*/
     for (int t = 1; t < TenantCount; t++) set_buffer(t, 4, 4, DefaultXoffLevel);
     load_all_mixed(weight);
+    /*verilator unroll_disable*/
     for (int t = 0; t < TenantCount; t++) begin
       traffic_backlog[t] = 8;
       traffic_source_mask[t] = (t == 0) ? 1 : 1 << (1 + (t - 1) / 5);
@@ -988,6 +1067,7 @@
     model_on = 1'b0;
 
     total = 0;
+    /*verilator unroll_disable*/
     for (int t = 0; t < TenantCount; t++) total += window_passes(t);
     share = real'(total) / real'(TenantCount);
     carried = 4.0 * window_cycles() / real'(RecirculationCycles);
@@ -998,6 +1078,7 @@
              total, share, carried);
     $display("interleaved_rounds: tenant 0 held at least %0d entries, passes %0d (%0.3f of the equal share)",
              occupancy_lo_max[0], window_passes(0), real'(window_passes(0)) / share);
+    /*verilator unroll_disable*/
     for (int t = 1; t < TenantCount; t++) begin
       real ratio;
       ratio = real'(window_passes(t)) / fair;
@@ -1015,6 +1096,7 @@
           "interleaved_rounds: tenant 0 held at most %0d entries by the lower bound, so the case was not reached",
           occupancy_lo_max[0]));
     check(xoff_errors == 0 && occupancy_errors == 0, "interleaved_rounds: buffer model disagreed");
+    /*verilator unroll_disable*/
     for (int t = 0; t < TenantCount; t++) check_counters(t, 1'b0);
   endtask
 
@@ -1060,6 +1142,7 @@
     set_buffer(5, 24, 20, 19);
     set_buffer(6, 8, 4, 3);
     set_buffer(7, 10, 4, 0);
+    /*verilator unroll_disable*/
     for (int t = 0; t < 6; t++) begin
       load_mixed(t, weight[t]);
       expect_enabled[t] = 1'b1;
@@ -1090,6 +1173,7 @@
     guard_watch = 1'b1;
     model_start();
     start_feeding();
+    /*verilator unroll_disable*/
     for (int phase = 0; phase < 6; phase++) begin
       traffic_paused[0] = (phase == 1 || phase == 5);
       traffic_paused[1] = (phase == 3 || phase == 5);
@@ -1113,12 +1197,14 @@
     // model agreement
     low_checks  = 0;
     high_checks = 0;
+    /*verilator unroll_disable*/
     for (int t = 0; t < TenantCount; t++) begin
       low_checks += xoff_low_checks[t];
       high_checks += xoff_high_checks[t];
     end
     $display("%s: key_xoff judged low in %0d and high in %0d tenant-cycles, %0d disagreements", name, low_checks,
              high_checks, xoff_errors);
+    /*verilator unroll_disable*/
     for (int t = 0; t < 8; t++)
     $display("%s: tenant %0d LIMIT %0d RESERVE %0d XOFF_LEVEL %0d: judged low %0d, high %0d, held at least %0d", name,
              t, model_limit[t], model_reserve[t], model_level[t], xoff_low_checks[t], xoff_high_checks[t],
@@ -1133,6 +1219,7 @@
     check(occupancy_errors == 0, $sformatf("%s: %0d buffer occupancy errors", name, occupancy_errors));
 
     // BACKPRESSURE against the bounds of the model
+    /*verilator unroll_disable*/
     for (int t = 0; t < TenantCount; t++) begin
       longint value;
       read_counter(t, CounterBackpressure, value);
@@ -1157,6 +1244,7 @@
 
     // reserved entries are admitted at once, so the guard waits only for its turns
     others_weight = 0;
+    /*verilator unroll_disable*/
     for (int t = 0; t < TenantCount; t++) if (t != guard) others_weight += weight[t];
     guard_bound = IdleLatencyTarget + SourceCount + model_reserve[guard] * (others_weight + 15);
     $display("%s: tenant %0d worst latency %0d cycles, bound %0d", name, guard, guard_latency_max, guard_bound);
@@ -1169,6 +1257,7 @@
           ));
     check(tenant_results(guard) > 100, $sformatf("%s: only %0d results of tenant %0d", name, tenant_results(guard),
                                                   guard));
+    /*verilator unroll_disable*/
     for (int t = 0; t < 6; t++) check_counters(t, 1'b0);
   endtask
 
@@ -1180,6 +1269,7 @@
     traffic_reset_state();
     foreach (weight[t]) weight[t] = 1;
     load_all_mixed(weight);
+    /*verilator unroll_disable*/
     for (int t = 0; t < TenantCount; t++) begin
       traffic_backlog[t] = 8;
       traffic_source_mask[t] = 1;
@@ -1193,6 +1283,7 @@
     print_rate("single_source_chains", "all tenants on source 0, one key in six taking four passes");
     check(rate >= PassesPerCycleTarget, $sformatf("single_source_chains: %0.4f passes per cycle, target %0.2f", rate,
                                                   PassesPerCycleTarget));
+    /*verilator unroll_disable*/
     for (int t = 0; t < TenantCount; t++) check_counters(t, 1'b0);
   endtask
 
@@ -1203,6 +1294,7 @@
     traffic_reset_state();
     tenants = 8;
     reg_write(RegUpdateGap, 2);
+    /*verilator unroll_disable*/
     for (int t = 0; t < tenants; t++) begin
       load_mixed(t, 1 + t % 3);
       expect_enabled[t] = 1'b1;
@@ -1220,13 +1312,17 @@
     // keep the fill short
     stop_feeding();
     set_sources(1'b1, 0);
+    /*verilator unroll_disable*/
     for (int s = 0; s < SourceCount; s++) source_outstanding_max[s] = 0;
-    for (int s = 0; s < SourceCount; s++)
-    for (int k = 0; k < RobSlots + OutputStageDepth + SliceDepth + 8; k++) begin
-      int t;
-      t = (s + SourceCount * random_below(2)) % tenants;
-      push_key(t, mixed_key(t, k % 8 == 0 ? 1 + random_below(4) : 1), s);
-      traffic_pushed[t]++;
+    /*verilator unroll_disable*/
+    for (int s = 0; s < SourceCount; s++) begin
+      /*verilator unroll_disable*/
+      for (int k = 0; k < RobSlots + OutputStageDepth + SliceDepth + 8; k++) begin
+        int t;
+        t = (s + SourceCount * random_below(2)) % tenants;
+        push_key(t, mixed_key(t, k % 8 == 0 ? 1 + random_below(4) : 1), s);
+        traffic_pushed[t]++;
+      end
     end
     u_sink.stall = 1'b1;
     begin
@@ -1237,12 +1333,14 @@
       while (settled < 200 && cycle - start < 8 * RobSlots * SourceCount) begin
         bit full;
         full = 1'b1;
+        /*verilator unroll_disable*/
         for (int s = 0; s < SourceCount; s++) if (key_tready[s] || source_taken[s] - source_answered[s] < RobSlotCount) full = 1'b0;
         settled = full ? settled + 1 : 0;
         @(posedge clk);
       end
       $display("mixed_chains_order: reorder slots of every source taken after %0d cycles", cycle - start);
     end
+    /*verilator unroll_disable*/
     for (int s = 0; s < SourceCount; s++) begin
       $display("mixed_chains_order: source %0d held up to %0d keys without a result while the port was stopped, %0d at the end with key_tready %b",
                s, source_outstanding_max[s], source_taken[s] - source_answered[s], key_tready[s]);
@@ -1267,6 +1365,7 @@
     $display("mixed_chains_order: %0d of the keys took more than one pass", chained_taken);
     check(chained_taken > 1000, $sformatf("mixed_chains_order: only %0d chained keys", chained_taken));
     check(passes_bad == 0, "mixed_chains_order: a key reached a row outside its layout");
+    /*verilator unroll_disable*/
     for (int t = 0; t < tenants; t++) begin
       longint value;
       read_counter(t, CounterPass, value);
@@ -1291,6 +1390,7 @@
     foreach (weight[t]) weight[t] = 255;
     weight[3] = 1;
     set_buffer(3, 4, 4, DefaultXoffLevel);
+    /*verilator unroll_disable*/
     for (int t = 0; t < 8; t++) begin
       if (t == 6) continue;
       load_mixed(t, weight[t], t != 7);
@@ -1299,6 +1399,7 @@
 
     // At weight 1 the disabled tenant would get only the slots the others leave.
     reg_write(tenant_register(6, TenantConfig), config_value(1'b0, weight[6]));
+    /*verilator unroll_disable*/
     for (int t = 0; t < 8; t++) begin
       traffic_backlog[t] = 8;
       traffic_source_mask[t] = 7;
@@ -1320,6 +1421,7 @@
     while (cycle < last_result_cycle + 2) @(posedge clk);
     read_at = cycle - last_result_cycle;
     order.push_back(last_result_tenant);
+    /*verilator unroll_disable*/
     for (int t = 0; t < TenantCount; t++) if (t != last_result_tenant) order.push_back(t);
     foreach (order[i]) begin
       int t;
@@ -1348,6 +1450,7 @@
     repeat (ModelLag + 8) @(posedge clk);
     model_on = 1'b0;
     expect_counting = 1'b0;
+    /*verilator unroll_disable*/
     for (int t = 0; t < TenantCount; t++) begin
       read_counter(t, CounterBackpressure, value);
       if (t < 8)

@@ -1,6 +1,93 @@
 // Unit testbench of the ingress and key buffer, with scheduler, pipeline, reorder and register models.
+package tb_key_buffer_pkg;
+  import pac_pkg::*;
+
+  // Reference arithmetic, kept in class methods with the model state passed in. Verilator copies a
+  // module function into every unrolled tenant and source loop that calls it. The class sits in a
+  // package because one declared inside the module keeps Verilator from flattening the module.
+  class kb_reference;
+    static function int nth_tenant(input logic [Tenants-1:0] mask, input int choice);
+      int seen;
+      seen = 0;
+      for (int tenant = 0; tenant < Tenants; tenant++) begin
+        if (mask[tenant]) begin
+          if (seen == choice) begin
+            return tenant;
+          end
+          seen++;
+        end
+      end
+      return 0;
+    endfunction
+
+    static function int reserve_total(input pac_tenant_cfg_t [Tenants-1:0] cfg);
+      int total = 0;
+      for (int tenant = 0; tenant < Tenants; tenant++) begin
+        total += int'(cfg[tenant].reserve);
+      end
+      return total;
+    endfunction
+
+    static function int shared_used(input pac_tenant_cfg_t [Tenants-1:0] cfg,
+                                    const ref int ordinary[Tenants]);
+      int total = 0;
+      for (int tenant = 0; tenant < Tenants; tenant++) begin
+        if (ordinary[tenant] > int'(cfg[tenant].reserve)) begin
+          total += ordinary[tenant] - int'(cfg[tenant].reserve);
+        end
+      end
+      return total;
+    endfunction
+
+    static function int budget_of(input pac_tenant_cfg_t setting, input int held,
+                                  input int shared_free);
+      int limit_room;
+      int pooled;
+      int result;
+      limit_room = int'(setting.limit) - held;
+      pooled     = (int'(setting.reserve) > held ? int'(setting.reserve) - held : 0) + shared_free;
+      result     = limit_room < pooled ? limit_room : pooled;
+      return result < 0 ? 0 : result;
+    endfunction
+
+    static function int headroom_of(const ref int headroom[Tenants][Sources], input int tenant);
+      int total = 0;
+      for (int source = 0; source < Sources; source++) begin
+        total += headroom[tenant][source];
+      end
+      return total;
+    endfunction
+
+    static function int total_headroom(const ref int headroom[Tenants][Sources]);
+      int total = 0;
+      for (int tenant = 0; tenant < Tenants; tenant++) begin
+        total += headroom_of(headroom, tenant);
+      end
+      return total;
+    endfunction
+
+    static function int source_headroom(const ref int headroom[Tenants][Sources], input int source);
+      int total = 0;
+      for (int tenant = 0; tenant < Tenants; tenant++) begin
+        total += headroom[tenant][source];
+      end
+      return total;
+    endfunction
+
+    static function int total_held(const ref int headroom[Tenants][Sources],
+                                   const ref int ordinary[Tenants]);
+      int total = 0;
+      for (int tenant = 0; tenant < Tenants; tenant++) begin
+        total += ordinary[tenant] + headroom_of(headroom, tenant);
+      end
+      return total;
+    endfunction
+  endclass
+endpackage
+
 module tb_key_buffer;
   import pac_pkg::*;
+  import tb_key_buffer_pkg::*;
 
   // Model arithmetic is done in int, and the checkers sample the reset both ways.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -261,92 +348,48 @@ module tb_key_buffer;
     return pac_result_t'(bits[$bits(pac_result_t)-1:0]);
   endfunction
 
+  // The draw is made here, in the module, with the testbench's other draws.
   function automatic int pick_tenant(input logic [Tenants-1:0] mask);
     int choice;
-    int seen;
     choice = $urandom_range($countones(mask) - 1, 0);
-    seen   = 0;
-    for (int tenant = 0; tenant < Tenants; tenant++) begin
-      if (mask[tenant]) begin
-        if (seen == choice) begin
-          return tenant;
-        end
-        seen++;
-      end
-    end
-    return 0;
+    return kb_reference::nth_tenant(mask, choice);
   endfunction
 
   // BUDGET REFERENCE
   // Straight from the budget rule: the smaller of the limit room and the unused
   // reserve plus the free shared entries, never below zero.
   function automatic int reserve_total(input pac_tenant_cfg_t [Tenants-1:0] cfg);
-    int total = 0;
-    for (int tenant = 0; tenant < Tenants; tenant++) begin
-      total += int'(cfg[tenant].reserve);
-    end
-    return total;
-  endfunction
-
-  function automatic int shared_used(input pac_tenant_cfg_t [Tenants-1:0] cfg);
-    int total = 0;
-    for (int tenant = 0; tenant < Tenants; tenant++) begin
-      if (ordinary[tenant] > int'(cfg[tenant].reserve)) begin
-        total += ordinary[tenant] - int'(cfg[tenant].reserve);
-      end
-    end
-    return total;
+    return kb_reference::reserve_total(cfg);
   endfunction
 
   function automatic int shared_free_of(input pac_tenant_cfg_t [Tenants-1:0] cfg);
-    return ReserveSumMax - reserve_total(cfg) - shared_used(cfg);
+    return ReserveSumMax - kb_reference::reserve_total(cfg) -
+        kb_reference::shared_used(cfg, ordinary);
   endfunction
 
   function automatic int budget_of(input pac_tenant_cfg_t setting, input int held,
                                    input int shared_free);
-    int limit_room;
-    int pooled;
-    int result;
-    limit_room = int'(setting.limit) - held;
-    pooled     = (int'(setting.reserve) > held ? int'(setting.reserve) - held : 0) + shared_free;
-    result     = limit_room < pooled ? limit_room : pooled;
-    return result < 0 ? 0 : result;
+    return kb_reference::budget_of(setting, held, shared_free);
   endfunction
 
   function automatic int total_headroom();
-    int total = 0;
-    for (int tenant = 0; tenant < Tenants; tenant++) begin
-      total += headroom_of(tenant);
-    end
-    return total;
+    return kb_reference::total_headroom(headroom);
   endfunction
 
   function automatic int headroom_of(input int tenant);
-    int total = 0;
-    for (int source = 0; source < Sources; source++) begin
-      total += headroom[tenant][source];
-    end
-    return total;
+    return kb_reference::headroom_of(headroom, tenant);
   endfunction
 
   function automatic int source_headroom(input int source);
-    int total = 0;
-    for (int tenant = 0; tenant < Tenants; tenant++) begin
-      total += headroom[tenant][source];
-    end
-    return total;
+    return kb_reference::source_headroom(headroom, source);
   endfunction
 
   function automatic int held_of(input int tenant);
-    return ordinary[tenant] + headroom_of(tenant);
+    return ordinary[tenant] + kb_reference::headroom_of(headroom, tenant);
   endfunction
 
   function automatic int total_held();
-    int total = 0;
-    for (int tenant = 0; tenant < Tenants; tenant++) begin
-      total += held_of(tenant);
-    end
-    return total;
+    return kb_reference::total_held(headroom, ordinary);
   endfunction
 
   // Conversions go first, in tenant order, each from the lowest source with a
