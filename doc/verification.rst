@@ -431,11 +431,9 @@ so a second run takes little more than the tests.
 Results
 ~~~~~~~
 
-The figures below are from ``make coverage`` on the design as it stood when the target was built,
-in counts of points covered out of points present. Line coverage is 100.0% in both variants, and branch
-coverage is 100.0% in V4 and 99.8% in V6. ``top_hitless_saturated_v4_s83`` and
-``top_hitless_saturated_v6_s91`` failed in that run, in the simulator as well. They are known failures
-now, the coverage set leaves them out, and the figures do not include their data.
+The figures below are from ``make coverage`` on the current design, in counts of points covered out
+of points present. Line coverage is 99.8% in both variants, and branch coverage is 99.8% in V4 and
+99.5% in V6.
 
 =====================  =======  =========  =======  =========
 Unit                   V4 line  V4 branch  V6 line  V6 branch
@@ -444,7 +442,8 @@ Unit                   V4 line  V4 branch  V6 line  V6 branch
 ``pac_counters``       9/9      14/14      9/9      14/14
 ``pac_index_stage``    6/6      12/12      6/6      12/12
 ``pac_ingress``        4/4      0/0        4/4      0/0
-``pac_key_buffer``     70/70    86/86      70/70    86/86
+``pac_key_budget``     70/71    39/40      70/71    39/40
+``pac_key_buffer``     25/25    54/54      25/25    54/54
 ``pac_key_select``     9/9      12/12      9/9      12/12
 ``pac_pass_sched``     25/25    34/34      25/25    34/34
 ``pac_ram_1r1w``       4/4      2/2        4/4      2/2
@@ -457,11 +456,16 @@ Unit                   V4 line  V4 branch  V6 line  V6 branch
 ``pac_skid_buffer``    7/7      10/10      7/7      10/10
 ``pac_spill_table``    38/38    38/38      38/38    38/38
 ``pac_update_engine``  35/35    48/48      35/35    48/48
-Total                  381/381  436/436    381/381  435/436
+Total                  406/407  443/444    406/407  442/444
 =====================  =======  =========  =======  =========
 
-The one point missed in V6 cannot be reached. It is the branch of the ``SELECT`` write check in
-``pac_regs`` that refuses a position with spare bits set, and V6 positions have no spare bits.
+The points missed cannot be reached:
+
+- The clamp of the free shared count in ``pac_key_budget`` saturates at 63, but with every
+  ``RESERVE`` at least 4 the shared pool never holds more than 52 entries (one line and one branch in
+  each variant).
+- The branch of the ``SELECT`` write check in ``pac_regs`` that refuses a position with spare bits
+  set, in V6, whose positions have no spare bits.
 
 Cover points
 ~~~~~~~~~~~~
