@@ -1,6 +1,151 @@
 // Unit testbench of admission with headroom, conversion, flow-off and delayed budget cuts.
+package tb_key_buffer_headroom_pkg;
+  import pac_pkg::*;
+
+  // HYPOTHESES
+  // The specification leaves free which headroom key of a tenant converts,
+  // and whether a conversion in the three cycles after a BUFFER change is
+  // judged with the delayed or the current settings. Headroom keys of one
+  // tenant and source form a group, and a hypothesis counts the conversions
+  // in each group that no release has used up yet. The model follows every
+  // hypothesis that the outputs seen so far allow, and fails when none is left.
+  class hypothesis;
+    int converted[Tenants][Sources];
+    bit current_conversion;
+    logic [Tenants-1:0] xoff_next;
+
+    function hypothesis copy();
+      hypothesis twin;
+      twin = new();
+      twin.converted = converted;
+      twin.current_conversion = current_conversion;
+      twin.xoff_next = xoff_next;
+      return twin;
+    endfunction
+
+    function bit same(hypothesis other);
+      if (current_conversion != other.current_conversion) return 1'b0;
+      for (int tenant = 0; tenant < Tenants; tenant++) begin
+        for (int source = 0; source < Sources; source++) begin
+          if (converted[tenant][source] != other.converted[tenant][source]) return 1'b0;
+        end
+      end
+      return 1'b1;
+    endfunction
+  endclass
+
+  // Reference arithmetic, kept in class methods with the model state passed in. Verilator copies a
+  // module function into every unrolled tenant and source loop that calls it. The class sits in a
+  // package because one declared inside the module keeps Verilator from flattening the module.
+  class headroom_reference;
+    // Headroom and ordinary key counts of one hypothesis
+    static function void tally(input hypothesis h, const ref int group_live[Tenants][Sources],
+                               const ref int live_count[Tenants], ref int tally_head[Tenants],
+                               ref int tally_occ[Tenants], ref int tally_source[Sources]);
+      int held;
+      for (int tenant = 0; tenant < Tenants; tenant++) tally_head[tenant] = 0;
+      for (int source = 0; source < Sources; source++) tally_source[source] = 0;
+      for (int tenant = 0; tenant < Tenants; tenant++) begin
+        for (int source = 0; source < Sources; source++) begin
+          held = group_live[tenant][source] - h.converted[tenant][source];
+          tally_head[tenant] += held;
+          tally_source[source] += held;
+        end
+      end
+      for (int tenant = 0; tenant < Tenants; tenant++) begin
+        tally_occ[tenant] = live_count[tenant] - tally_head[tenant];
+      end
+    endfunction
+
+    // Straight from the rules: shared_free and the budget of a tenant for the ordinary key counts
+    static function int shared_free_of(input pac_tenant_cfg_t [Tenants-1:0] cfg,
+                                       input int ordinary_entries,
+                                       const ref int tally_occ[Tenants]);
+      int reserves;
+      int used;
+      reserves = 0;
+      used = 0;
+      for (int tenant = 0; tenant < Tenants; tenant++) begin
+        reserves += int'(cfg[tenant].reserve);
+        if (tally_occ[tenant] > int'(cfg[tenant].reserve)) begin
+          used += tally_occ[tenant] - int'(cfg[tenant].reserve);
+        end
+      end
+      return ordinary_entries - reserves - used;
+    endfunction
+
+    static function int budget_of(input pac_tenant_cfg_t setting, input int occupancy,
+                                  input int shared_free);
+      int limit_room;
+      int reserve_left;
+      int result;
+      limit_room   = int'(setting.limit) - occupancy;
+      reserve_left = int'(setting.reserve) - occupancy;
+      if (reserve_left < 0) reserve_left = 0;
+      result = reserve_left + shared_free;
+      if (limit_room < result) result = limit_room;
+      return result < 0 ? 0 : result;
+    endfunction
+
+    // Conversions go first, in tenant order. A tenant at or above its reserve takes one free shared
+    // entry, so a later tenant sees the pool less the entries taken before it, and admission sees
+    // the counts after all of them.
+    static function void fill_budgets(input pac_tenant_cfg_t [Tenants-1:0] convert_cfg,
+                                      input pac_tenant_cfg_t [Tenants-1:0] admit_cfg,
+                                      input int ordinary_entries, const ref int tally_head[Tenants],
+                                      ref int tally_occ[Tenants], ref int budget_convert[Tenants],
+                                      ref int budget_admit[Tenants],
+                                      output logic [Tenants-1:0] convert, output bit order_denied);
+      int free_admit;
+      int pool;
+      int pool_start;
+      int occ_start  [Tenants];
+
+      // Conversions
+      pool_start = shared_free_of(convert_cfg, ordinary_entries, tally_occ);
+      pool = pool_start;
+      convert = '0;
+      order_denied = 1'b0;
+      for (int tenant = 0; tenant < Tenants; tenant++) begin
+        budget_convert[tenant] = budget_of(convert_cfg[tenant], tally_occ[tenant], pool);
+        if (tally_head[tenant] == 0) continue;
+        if (budget_convert[tenant] > 0) begin
+          convert[tenant] = 1'b1;
+          if (tally_occ[tenant] >= int'(convert_cfg[tenant].reserve)) pool--;
+        end else if (pool_start > 0 && tally_occ[tenant] < int'(convert_cfg[tenant].limit)) begin
+          order_denied = 1'b1;
+        end
+      end
+
+      // Admission after the conversions
+      occ_start = tally_occ;
+      for (int tenant = 0; tenant < Tenants; tenant++) tally_occ[tenant] += int'(convert[tenant]);
+      free_admit = shared_free_of(admit_cfg, ordinary_entries, tally_occ);
+      for (int tenant = 0; tenant < Tenants; tenant++) begin
+        budget_admit[tenant] = budget_of(admit_cfg[tenant], tally_occ[tenant], free_admit);
+      end
+      tally_occ = occ_start;
+    endfunction
+
+    // Flow-off after the events of a cycle, with the settings of that cycle
+    static function logic [Tenants-1:0] xoff_after(
+        input pac_tenant_cfg_t [Tenants-1:0] cfg, input int ordinary_entries,
+        const ref int tally_head[Tenants], const ref int tally_occ[Tenants]);
+      logic [Tenants-1:0] xoff;
+      int free_now;
+      free_now = shared_free_of(cfg, ordinary_entries, tally_occ);
+      for (int tenant = 0; tenant < Tenants; tenant++) begin
+        xoff[tenant] = budget_of(cfg[tenant], tally_occ[tenant], free_now) - tally_head[tenant] <=
+            int'(cfg[tenant].xoff_level);
+      end
+      return xoff;
+    endfunction
+  endclass
+endpackage
+
 module tb_key_buffer_headroom;
   import pac_pkg::*;
+  import tb_key_buffer_headroom_pkg::*;
 
   // Model arithmetic is done in int, and the checkers sample the reset both ways.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -78,9 +223,9 @@ module tb_key_buffer_headroom;
   );
 
   pac_key_buffer u_key_buffer (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .regs_tenant_cfg           (regs_tenant_cfg),
+      .clk(clk),
+      .rst_n(rst_n),
+      .regs_tenant_cfg(regs_tenant_cfg),
       .regs_kb_reserve_sum       (BudgetWidth'(
           regs_tenant_cfg[0].reserve + regs_tenant_cfg[1].reserve + regs_tenant_cfg[2].reserve
           + regs_tenant_cfg[3].reserve + regs_tenant_cfg[4].reserve + regs_tenant_cfg[5].reserve
@@ -89,23 +234,23 @@ module tb_key_buffer_headroom;
           + regs_tenant_cfg[12].reserve + regs_tenant_cfg[13].reserve + regs_tenant_cfg[14].reserve
           + regs_tenant_cfg[15].reserve
       )),
-      .ig_kb_push_ig1            (ig_kb_push_ig1),
-      .ig_kb_key_ig1             (ig_kb_key_ig1),
-      .ig_kb_tenant_push_ig1     (ig_kb_tenant_push_ig1),
-      .ig_kb_headroom_ig1        (ig_kb_headroom_ig1),
-      .kb_ig_ordinary_ok         (kb_ig_ordinary_ok),
-      .kb_ig_headroom_free       (kb_ig_headroom_free),
-      .key_xoff                  (key_xoff),
-      .kb_sched_ready_nonempty   (kb_sched_ready_nonempty),
-      .kb_sched_wait_nonempty    (kb_sched_wait_nonempty),
-      .sched_grant_kind_sc0      (sched_grant_kind_sc0),
-      .sched_grant_tenant_sc0    (sched_grant_tenant_sc0),
+      .ig_kb_push_ig1(ig_kb_push_ig1),
+      .ig_kb_key_ig1(ig_kb_key_ig1),
+      .ig_kb_tenant_push_ig1(ig_kb_tenant_push_ig1),
+      .ig_kb_headroom_ig1(ig_kb_headroom_ig1),
+      .kb_ig_ordinary_ok(kb_ig_ordinary_ok),
+      .kb_ig_headroom_free(kb_ig_headroom_free),
+      .key_xoff(key_xoff),
+      .kb_sched_ready_nonempty(kb_sched_ready_nonempty),
+      .kb_sched_wait_nonempty(kb_sched_wait_nonempty),
+      .sched_grant_kind_sc0(sched_grant_kind_sc0),
+      .sched_grant_tenant_sc0(sched_grant_tenant_sc0),
       .sched_grant_generation_sc0(sched_grant_generation_sc0),
-      .kb_ks_pass_ks0            (kb_ks_pass_ks0),
-      .bm_complete_rb0           (bm_complete_rb0),
-      .kb_regs_empty             (kb_regs_empty),
-      .kb_regs_shared_free       (kb_regs_shared_free),
-      .kb_regs_headroom_held     ()
+      .kb_ks_pass_ks0(kb_ks_pass_ks0),
+      .bm_complete_rb0(bm_complete_rb0),
+      .kb_regs_empty(kb_regs_empty),
+      .kb_regs_shared_free(kb_regs_shared_free),
+      .kb_regs_headroom_held()
   );
 
   // CLOCK
@@ -114,38 +259,7 @@ module tb_key_buffer_headroom;
     forever #ClockHalf clk = ~clk;
   end
 
-  // HYPOTHESES
-  // The specification leaves free which headroom key of a tenant converts,
-  // and whether a conversion in the three cycles after a BUFFER change is
-  // judged with the delayed or the current settings. Headroom keys of one
-  // tenant and source form a group, and a hypothesis counts the conversions
-  // in each group that no release has used up yet. The model follows every
-  // hypothesis that the outputs seen so far allow, and fails when none is left.
-  class hypothesis;
-    int converted[Tenants][Sources];
-    bit current_conversion;
-    logic [Tenants-1:0] xoff_next;
-
-    function hypothesis copy();
-      hypothesis twin;
-      twin = new();
-      twin.converted = converted;
-      twin.current_conversion = current_conversion;
-      twin.xoff_next = xoff_next;
-      return twin;
-    endfunction
-
-    function bit same(hypothesis other);
-      if (current_conversion != other.current_conversion) return 1'b0;
-      for (int tenant = 0; tenant < Tenants; tenant++) begin
-        for (int source = 0; source < Sources; source++) begin
-          if (converted[tenant][source] != other.converted[tenant][source]) return 1'b0;
-        end
-      end
-      return 1'b1;
-    endfunction
-  endclass
-
+  // HYPOTHESES STILL OPEN
   hypothesis hypotheses[$];
 
   // KEY STATES
@@ -157,9 +271,9 @@ module tb_key_buffer_headroom;
   } key_state_e;
 
   typedef struct {
-    int          tag;
-    pac_pass_t   pass;
-    int          ready_cycle;
+    int        tag;
+    pac_pass_t pass;
+    int        ready_cycle;
   } flight_t;
 
   typedef struct {
@@ -270,12 +384,14 @@ module tb_key_buffer_headroom;
   // RANDOM DATA
   function automatic pac_context_t random_context();
     logic [ContextChunks*32-1:0] bits;
+    /*verilator unroll_disable*/
     for (int chunk = 0; chunk < ContextChunks; chunk++) bits[chunk*32+:32] = $urandom();
     return pac_context_t'(bits[$bits(pac_context_t)-1:0]);
   endfunction
 
   function automatic pac_result_t random_result();
     logic [ResultChunks*32-1:0] bits;
+    /*verilator unroll_disable*/
     for (int chunk = 0; chunk < ResultChunks; chunk++) bits[chunk*32+:32] = $urandom();
     return pac_result_t'(bits[$bits(pac_result_t)-1:0]);
   endfunction
@@ -285,6 +401,7 @@ module tb_key_buffer_headroom;
     int seen;
     choice = $urandom_range($countones(mask) - 1, 0);
     seen   = 0;
+    /*verilator unroll_disable*/
     for (int tenant = 0; tenant < Tenants; tenant++) begin
       if (mask[tenant]) begin
         if (seen == choice) return tenant;
@@ -295,105 +412,35 @@ module tb_key_buffer_headroom;
   endfunction
 
   // ADMISSION FORMULAS
-  // Straight from the rules: shared_used, shared_free and budget of every
-  // tenant for the ordinary key counts of one hypothesis.
   function automatic void tally(input hypothesis h);
-    int held;
-    for (int tenant = 0; tenant < Tenants; tenant++) tally_head[tenant] = 0;
-    for (int source = 0; source < Sources; source++) tally_source[source] = 0;
-    for (int tenant = 0; tenant < Tenants; tenant++) begin
-      for (int source = 0; source < Sources; source++) begin
-        held = group_live[tenant][source] - h.converted[tenant][source];
-        tally_head[tenant] += held;
-        tally_source[source] += held;
-      end
-    end
-    for (int tenant = 0; tenant < Tenants; tenant++) begin
-      tally_occ[tenant] = live_count[tenant] - tally_head[tenant];
-    end
+    headroom_reference::tally(h, group_live, live_count, tally_head, tally_occ, tally_source);
   endfunction
 
   function automatic int shared_free_of(input pac_tenant_cfg_t [Tenants-1:0] cfg);
-    int reserves;
-    int used;
-    reserves = 0;
-    used = 0;
-    for (int tenant = 0; tenant < Tenants; tenant++) begin
-      reserves += int'(cfg[tenant].reserve);
-      if (tally_occ[tenant] > int'(cfg[tenant].reserve)) begin
-        used += tally_occ[tenant] - int'(cfg[tenant].reserve);
-      end
-    end
-    return OrdinaryEntries - reserves - used;
+    return headroom_reference::shared_free_of(cfg, OrdinaryEntries, tally_occ);
   endfunction
 
   function automatic int budget_of(input int tenant, input pac_tenant_cfg_t [Tenants-1:0] cfg,
                                    input int shared_free);
-    int limit_room;
-    int reserve_left;
-    int result;
-    limit_room = int'(cfg[tenant].limit) - tally_occ[tenant];
-    reserve_left = int'(cfg[tenant].reserve) - tally_occ[tenant];
-    if (reserve_left < 0) reserve_left = 0;
-    result = reserve_left + shared_free;
-    if (limit_room < result) result = limit_room;
-    return result < 0 ? 0 : result;
+    return headroom_reference::budget_of(cfg[tenant], tally_occ[tenant], shared_free);
   endfunction
 
-  // Conversions go first, in tenant order. A tenant at or above its reserve takes one free shared
-  // entry, so a later tenant sees the pool less the entries taken before it, and admission sees the
-  // counts after all of them.
   task automatic fill_budgets(input hypothesis h, output logic [Tenants-1:0] convert);
-    int free_admit;
-    int pool;
-    int pool_start;
-    int occ_start[Tenants];
-    pac_tenant_cfg_t [Tenants-1:0] convert_cfg;
     tally(h);
-    convert_cfg = h.current_conversion ? cfg_history[0] : cfg_history[CutDelay];
-
-    // Conversions
-    pool_start = shared_free_of(convert_cfg);
-    pool = pool_start;
-    convert = '0;
-    order_denied = 1'b0;
-    for (int tenant = 0; tenant < Tenants; tenant++) begin
-      budget_convert[tenant] = budget_of(tenant, convert_cfg, pool);
-      if (tally_head[tenant] == 0) continue;
-      if (budget_convert[tenant] > 0) begin
-        convert[tenant] = 1'b1;
-        if (tally_occ[tenant] >= int'(convert_cfg[tenant].reserve)) pool--;
-      end else if (pool_start > 0 && tally_occ[tenant] < int'(convert_cfg[tenant].limit)) begin
-        order_denied = 1'b1;
-      end
-    end
-
-    // Admission after the conversions
-    occ_start = tally_occ;
-    for (int tenant = 0; tenant < Tenants; tenant++) tally_occ[tenant] += int'(convert[tenant]);
-    free_admit = shared_free_of(cfg_history[CutDelay]);
-    for (int tenant = 0; tenant < Tenants; tenant++) begin
-      budget_admit[tenant] = budget_of(tenant, cfg_history[CutDelay], free_admit);
-    end
-    tally_occ = occ_start;
+    headroom_reference::fill_budgets(h.current_conversion ? cfg_history[0] : cfg_history[CutDelay],
+                                     cfg_history[CutDelay], OrdinaryEntries, tally_head, tally_occ,
+                                     budget_convert, budget_admit, convert, order_denied);
   endtask
 
-  // Flow-off after the events of a cycle, with the settings of that cycle
   function automatic logic [Tenants-1:0] xoff_after(input hypothesis h);
-    logic [Tenants-1:0] xoff;
-    int free_now;
     tally(h);
-    free_now = shared_free_of(cfg_history[0]);
-    for (int tenant = 0; tenant < Tenants; tenant++) begin
-      xoff[tenant] = budget_of(tenant, cfg_history[0], free_now) - tally_head[tenant]
-          <= int'(cfg_history[0][tenant].xoff_level);
-    end
-    return xoff;
+    return headroom_reference::xoff_after(cfg_history[0], OrdinaryEntries, tally_head, tally_occ);
   endfunction
 
   // MODEL RESET
   function automatic pac_tenant_cfg_t [Tenants-1:0] default_cfg();
     pac_tenant_cfg_t [Tenants-1:0] cfg;
+    /*verilator unroll_disable*/
     for (int tenant = 0; tenant < Tenants; tenant++) begin
       cfg[tenant].enable     = 1'b0;
       cfg[tenant].weight     = 8'd1;
@@ -406,6 +453,7 @@ module tb_key_buffer_headroom;
 
   task automatic reset_model();
     hypothesis h;
+    /*verilator unroll_disable*/
     for (int source = 0; source < Sources; source++) begin
       accepted[source].delete();
       rob_outstanding[source] = 0;
@@ -413,13 +461,16 @@ module tb_key_buffer_headroom;
       handshake_last[source] = 1'b0;
       others_admitted[source] = 0;
     end
+    /*verilator unroll_disable*/
     for (int tenant = 0; tenant < Tenants; tenant++) begin
       live_count[tenant]  = 0;
       wait_count[tenant]  = 0;
       ready_count[tenant] = 0;
+      /*verilator unroll_disable*/
       for (int source = 0; source < Sources; source++) group_live[tenant][source] = 0;
     end
     key_headroom.delete();
+    /*verilator unroll_disable*/
     for (int entry = 0; entry < Entries; entry++) entry_owner[entry] = -1;
     key_value.delete();
     key_stored.delete();
@@ -427,20 +478,25 @@ module tb_key_buffer_headroom;
     key_passes_left.delete();
     key_chain.delete();
     grants.delete();
+    /*verilator unroll_disable*/
     for (int slot = 0; slot < GrantToKs0; slot++) begin
       grants.push_back('{kind: PassNone, tenant: '0, generation: 1'b0});
     end
     flight.delete();
     hypotheses.delete();
+    /*verilator unroll_disable*/
     for (int choice = 0; choice < 2; choice++) begin
       h = new();
+      /*verilator unroll_disable*/
       for (int tenant = 0; tenant < Tenants; tenant++) begin
+        /*verilator unroll_disable*/
         for (int source = 0; source < Sources; source++) h.converted[tenant][source] = 0;
       end
       h.current_conversion = choice[0];
       h.xoff_next = '0;
       hypotheses.push_back(h);
     end
+    /*verilator unroll_disable*/
     for (int age = 0; age < CutDelay + 2; age++) cfg_history[age] = default_cfg();
     cfg_target = default_cfg();
     xoff_seen = '0;
@@ -471,6 +527,7 @@ module tb_key_buffer_headroom;
     if (reserve < ReserveLow || reserve > limit) return 1'b0;
     if (level >= limit || level >= reserve) return 1'b0;
     reserves = 0;
+    /*verilator unroll_disable*/
     for (int other = 0; other < Tenants; other++) begin
       reserves += (other == tenant) ? reserve : int'(cfg_target[other].reserve);
     end
@@ -495,8 +552,9 @@ module tb_key_buffer_headroom;
     int reserve;
     int level;
     cycles_since_write++;
-    if (cycles_since_write >= WriteSpacing && config_tenants != '0
-        && $urandom_range(99) < config_write_percent) begin
+    if (cycles_since_write >= WriteSpacing && config_tenants != '0 && $urandom_range(
+            99
+        ) < config_write_percent) begin
       tenant = pick_tenant(config_tenants);
       if (tenant == claimer) begin
         limit = $urandom_range(claimer_limit_max, LimitLow);
@@ -504,10 +562,10 @@ module tb_key_buffer_headroom;
             int'(cfg_target[tenant].reserve);
       end else if ($urandom_range(99) < reserve_raise_percent || kb_regs_empty[tenant]) begin
         // Others keep their reserve at their limit, so only the claimer uses the shared pool.
-        limit = $urandom_range(12, LimitLow);
+        limit   = $urandom_range(12, LimitLow);
         reserve = limit;
       end else begin
-        limit = int'(cfg_target[tenant].limit);
+        limit   = int'(cfg_target[tenant].limit);
         reserve = int'(cfg_target[tenant].reserve);
       end
       level = $urandom_range((limit < reserve ? limit : reserve) - 1, 0);
@@ -522,6 +580,7 @@ module tb_key_buffer_headroom;
     logic [TdataChunks*32-1:0] bits;
     logic [Tenants-1:0] allowed;
     pac_key_t key;
+    /*verilator unroll_disable*/
     for (int source = 0; source < Sources; source++) begin
       if (key_tvalid[source] && !handshake_last[source]) continue;
       key_tvalid[source] = 1'b0;
@@ -529,6 +588,7 @@ module tb_key_buffer_headroom;
       if (source_honours[source]) allowed &= ~xoff_seen;
       if (allowed == '0 || $urandom_range(99) >= source_rate[source]) continue;
       if (key_value.exists(next_tag)) continue;
+      /*verilator unroll_disable*/
       for (int chunk = 0; chunk < TdataChunks; chunk++) bits[chunk*32+:32] = $urandom();
       key_tdata[source] = bits[KeyTdataWidth-1:0];
       key = pac_key_t'(bits[KeyWidth-1:0]);
@@ -541,6 +601,7 @@ module tb_key_buffer_headroom;
   endtask
 
   task automatic drive_reorder();
+    /*verilator unroll_disable*/
     for (int source = 0; source < Sources; source++) begin
       rob_ig_full[source] = rob_outstanding[source] >= rob_capacity[source];
       rob_ig_tail[source] = rob_tail[source];
@@ -562,8 +623,9 @@ module tb_key_buffer_headroom;
     if (candidates == '0) return;
     tenant = pick_tenant(candidates);
     sched_grant_tenant_sc0 = TenantWidth'(tenant);
-    if (kb_sched_ready_nonempty[tenant] && (!kb_sched_wait_nonempty[tenant]
-        || $urandom_range(99) < sched_next_percent)) begin
+    if (kb_sched_ready_nonempty[tenant] && (!kb_sched_wait_nonempty[tenant] || $urandom_range(
+            99
+        ) < sched_next_percent)) begin
       sched_grant_kind_sc0 = PassNext;
     end else begin
       sched_grant_kind_sc0 = PassFirst;
@@ -577,7 +639,7 @@ module tb_key_buffer_headroom;
     bm_complete_rb0 = '0;
     if (flight.size() == 0 || flight[0].ready_cycle > cycle) return;
     complete_item = flight.pop_front();
-    complete_now = 1'b1;
+    complete_now  = 1'b1;
     key_passes_left[complete_item.tag]--;
     complete_recirculate = key_passes_left[complete_item.tag] > 0;
     bm_complete_rb0.valid = 1'b1;
@@ -588,7 +650,7 @@ module tb_key_buffer_headroom;
     bm_complete_rb0.source = complete_item.pass.source;
     bm_complete_rb0.rob_slot = complete_item.pass.rob_slot;
     if (complete_recirculate) key_chain[complete_item.tag] = random_context();
-    bm_complete_rb0.chain = key_chain[complete_item.tag];
+    bm_complete_rb0.chain  = key_chain[complete_item.tag];
     bm_complete_rb0.result = random_result();
   endtask
 
@@ -605,21 +667,29 @@ module tb_key_buffer_headroom;
     end
     if (grant.kind == PassFirst) begin
       tag = int'(pass.key.tag);
-      if (!key_state.exists(tag) || key_state[tag] != KeyWaiting
-          || key_value[tag].tenant != grant.tenant) begin
-        fail($sformatf("first pass of tenant %0d carries tag %h, not a waiting key of the tenant",
-                       grant.tenant, pass.key.tag));
+      if (!key_state.exists(
+              tag
+          ) || key_state[tag] != KeyWaiting || key_value[tag].tenant != grant.tenant) begin
+        fail($sformatf(
+             "first pass of tenant %0d carries tag %h, not a waiting key of the tenant",
+             grant.tenant,
+             pass.key.tag
+             ));
         return;
       end
       if (pass.key != key_value[tag] || pass.source != key_stored[tag].source
           || pass.rob_slot != key_stored[tag].rob_slot || pass.tenant != grant.tenant
           || pass.generation != grant.generation) begin
-        fail($sformatf("first pass of tag %h\n  got      %p\n  expected key %p", tag, pass,
-                       key_stored[tag]));
+        fail($sformatf(
+             "first pass of tag %h\n  got      %p\n  expected key %p", tag, pass, key_stored[tag]));
       end
       if (entry_owner[pass.entry] >= 0) begin
-        fail($sformatf("first pass of tag %h in entry %0d, held by tag %h", tag, pass.entry,
-                       entry_owner[pass.entry]));
+        fail($sformatf(
+             "first pass of tag %h in entry %0d, held by tag %h",
+             tag,
+             pass.entry,
+             entry_owner[pass.entry]
+             ));
       end
       entry_owner[pass.entry] = tag;
       key_state[tag] = KeyInFlight;
@@ -627,10 +697,14 @@ module tb_key_buffer_headroom;
       key_chain[tag] = '0;
     end else if (grant.kind == PassNext) begin
       tag = entry_owner[pass.entry];
-      if (tag < 0 || !key_state.exists(tag) || key_state[tag] != KeyReady
-          || key_value[tag].tenant != grant.tenant) begin
-        fail($sformatf("next pass of tenant %0d from entry %0d, which holds no ready key",
-                       grant.tenant, pass.entry));
+      if (tag < 0 || !key_state.exists(
+              tag
+          ) || key_state[tag] != KeyReady || key_value[tag].tenant != grant.tenant) begin
+        fail($sformatf(
+             "next pass of tenant %0d from entry %0d, which holds no ready key",
+             grant.tenant,
+             pass.entry
+             ));
         return;
       end
       if (pass.key != key_value[tag] || pass.chain != key_chain[tag]) begin
@@ -640,30 +714,47 @@ module tb_key_buffer_headroom;
     end else begin
       return;
     end
-    flight.push_back('{tag: tag, pass: pass,
-                       ready_cycle: cycle + PipeLatency});
+    flight.push_back('{tag: tag, pass: pass, ready_cycle: cycle + PipeLatency});
   endtask
 
   // SAMPLE: OUTPUTS THAT FOLLOW THE KEY COUNTS
   task automatic check_counts();
+    /*verilator unroll_disable*/
     for (int source = 0; source < Sources; source++) begin
       if (key_tready[source] != (accepted[source].size() < SliceKeys)) begin
-        fail($sformatf("source %0d tready %b with %0d keys in its slice", source,
-                       key_tready[source], accepted[source].size()));
+        fail($sformatf(
+             "source %0d tready %b with %0d keys in its slice",
+             source,
+             key_tready[source],
+             accepted[source].size()
+             ));
       end
     end
+    /*verilator unroll_disable*/
     for (int tenant = 0; tenant < Tenants; tenant++) begin
       if (kb_regs_empty[tenant] != (live_count[tenant] == 0)) begin
-        fail($sformatf("tenant %0d empty %b with %0d keys held", tenant, kb_regs_empty[tenant],
-                       live_count[tenant]));
+        fail($sformatf(
+             "tenant %0d empty %b with %0d keys held",
+             tenant,
+             kb_regs_empty[tenant],
+             live_count[tenant]
+             ));
       end
       if (kb_sched_wait_nonempty[tenant] != (wait_count[tenant] > 0)) begin
-        fail($sformatf("tenant %0d wait flag %b with %0d keys waiting", tenant,
-                       kb_sched_wait_nonempty[tenant], wait_count[tenant]));
+        fail($sformatf(
+             "tenant %0d wait flag %b with %0d keys waiting",
+             tenant,
+             kb_sched_wait_nonempty[tenant],
+             wait_count[tenant]
+             ));
       end
       if (kb_sched_ready_nonempty[tenant] != (ready_count[tenant] > 0)) begin
-        fail($sformatf("tenant %0d ready flag %b with %0d keys ready", tenant,
-                       kb_sched_ready_nonempty[tenant], ready_count[tenant]));
+        fail($sformatf(
+             "tenant %0d ready flag %b with %0d keys ready",
+             tenant,
+             kb_sched_ready_nonempty[tenant],
+             ready_count[tenant]
+             ));
       end
     end
   endtask
@@ -676,8 +767,7 @@ module tb_key_buffer_headroom;
 
   function automatic string judge(input hypothesis h, output logic [Sources-1:0] admissible,
                                   output logic [Tenants-1:0] stall_strict,
-                                  output logic [Tenants-1:0] stall_loose,
-                                  output bit soft_match);
+                                  output logic [Tenants-1:0] stall_loose, output bit soft_match);
     string reason;
     int tenant;
     int winner;
@@ -693,6 +783,7 @@ module tb_key_buffer_headroom;
     if (key_xoff != h.xoff_next) begin
       reason = $sformatf("%sxoff %h, expected %h; ", reason, key_xoff, h.xoff_next);
     end
+    /*verilator unroll_disable*/
     for (int source = 0; source < Sources; source++) begin
       headroom_free[source] = tally_source[source] < HeadroomPerSourceRule;
       if (accepted[source].size() == 0) continue;
@@ -710,25 +801,43 @@ module tb_key_buffer_headroom;
         tenant = accepted[winner].size() != 0 ? int'(accepted[winner][0].tenant) : 0;
         reason = $sformatf(
             "%ssource %0d admitted tag %h of tenant %0d as %s, not admissible (budget %0d, tenant headroom keys %0d, source headroom keys %0d, occupancy %0d); ",
-            reason, winner, ig_kb_key_ig1.key.tag, tenant,
-            ig_kb_headroom_ig1 ? "headroom" : "ordinary", budget_admit[tenant],
-            tally_head[tenant], tally_source[winner], tally_occ[tenant]);
+            reason,
+            winner,
+            ig_kb_key_ig1.key.tag,
+            tenant,
+            ig_kb_headroom_ig1 ? "headroom" : "ordinary",
+            budget_admit[tenant],
+            tally_head[tenant],
+            tally_source[winner],
+            tally_occ[tenant]
+        );
       end else begin
-        tenant = int'(accepted[winner][0].tenant);
+        tenant   = int'(accepted[winner][0].tenant);
         ordinary = tally_head[tenant] == 0 && budget_admit[tenant] > 0;
         if (ig_kb_headroom_ig1 == ordinary) begin
           reason = $sformatf(
               "%ssource %0d tenant %0d admitted as %s, expected %s (budget %0d, headroom keys %0d); ",
-              reason, winner, tenant, ig_kb_headroom_ig1 ? "headroom" : "ordinary",
-              ordinary ? "ordinary" : "headroom", budget_admit[tenant], tally_head[tenant]);
+              reason,
+              winner,
+              tenant,
+              ig_kb_headroom_ig1 ? "headroom" : "ordinary",
+              ordinary ? "ordinary" : "headroom",
+              budget_admit[tenant],
+              tally_head[tenant]
+          );
         end
       end
     end else if (admissible != '0) begin
       reason = $sformatf("%sno key admitted, admissible sources %b; ", reason, admissible);
     end
     if ((stall_strict & ~ig_regs_stall) != '0 || (ig_regs_stall & ~stall_loose) != '0) begin
-      reason = $sformatf("%sstall %h, expected %h (or %h counting keys held back by headroom); ",
-                         reason, ig_regs_stall, stall_strict, stall_loose);
+      reason = $sformatf(
+          "%sstall %h, expected %h (or %h counting keys held back by headroom); ",
+          reason,
+          ig_regs_stall,
+          stall_strict,
+          stall_loose
+      );
     end
     return reason;
   endfunction
@@ -762,9 +871,9 @@ module tb_key_buffer_headroom;
       end
       if (reason.len() != 0) continue;
       if (survivors.size() == 0) begin
-        admissible_seen = admissible;
+        admissible_seen   = admissible;
         last_stall_strict = stall_strict;
-        last_stall_loose = stall_loose;
+        last_stall_loose  = stall_loose;
         last_order_denied = order_denied;
       end
       survivors.push_back(hypotheses[index]);
@@ -798,14 +907,18 @@ module tb_key_buffer_headroom;
   task automatic check_round_robin();
     int winner;
     winner = ig_kb_push_ig1 ? int'(ig_kb_key_ig1.source) : -1;
+    /*verilator unroll_disable*/
     for (int source = 0; source < Sources; source++) begin
       if (!admissible_seen[source] || source == winner) begin
         others_admitted[source] = 0;
       end else if (winner >= 0) begin
         others_admitted[source]++;
         if (others_admitted[source] > Sources - 1) begin
-          fail($sformatf("source %0d passed over by %0d admissions of other sources", source,
-                         others_admitted[source]));
+          fail($sformatf(
+               "source %0d passed over by %0d admissions of other sources",
+               source,
+               others_admitted[source]
+               ));
           others_admitted[source] = 0;
         end
       end
@@ -823,14 +936,19 @@ module tb_key_buffer_headroom;
       fail($sformatf("key of source %0d allocated on source %0d", winner, ig_rob_source_ig1));
     end
     if (accepted[winner].size() == 0) begin
-      fail($sformatf("source %0d admitted tag %h with an empty slice", winner,
-                     ig_kb_key_ig1.key.tag));
+      fail($sformatf("source %0d admitted tag %h with an empty slice", winner, ig_kb_key_ig1.key.tag
+           ));
       return;
     end
     if (ig_kb_key_ig1.key != accepted[winner][0] || ig_kb_key_ig1.rob_slot != rob_tail[winner]) begin
-      fail($sformatf("source %0d admitted tag %h slot %0d, expected tag %h slot %0d", winner,
-                     ig_kb_key_ig1.key.tag, ig_kb_key_ig1.rob_slot, accepted[winner][0].tag,
-                     rob_tail[winner]));
+      fail($sformatf(
+           "source %0d admitted tag %h slot %0d, expected tag %h slot %0d",
+           winner,
+           ig_kb_key_ig1.key.tag,
+           ig_kb_key_ig1.rob_slot,
+           accepted[winner][0].tag,
+           rob_tail[winner]
+           ));
     end
   endtask
 
@@ -855,10 +973,12 @@ module tb_key_buffer_headroom;
     foreach (hypotheses[index]) begin
       grown.delete();
       grown.push_back(hypotheses[index]);
+      /*verilator unroll_disable*/
       for (int tenant = 0; tenant < Tenants; tenant++) begin
         if (!convert_now[index][tenant]) continue;
         expanded.delete();
         foreach (grown[member]) begin
+          /*verilator unroll_disable*/
           for (int source = 0; source < Sources; source++) begin
             if (group_live[tenant][source] > grown[member].converted[tenant][source]) begin
               child = grown[member].copy();
@@ -878,7 +998,7 @@ module tb_key_buffer_headroom;
   // A released key of a group was either still a headroom key or one of the
   // group's converted keys.
   task automatic branch_release(input int tenant, input int source);
-    hypothesis next[$];
+    hypothesis next  [$];
     hypothesis child;
     foreach (hypotheses[index]) begin
       if (group_live[tenant][source] > hypotheses[index].converted[tenant][source]) begin
@@ -904,27 +1024,62 @@ module tb_key_buffer_headroom;
     if (cycle < trace_from || cycle > trace_to || hypotheses.size() == 0) return;
     tally(hypotheses[0]);
     text = $sformatf("trace %0d: hyps %0d push %b", cycle, hypotheses.size(), ig_kb_push_ig1);
+    /*verilator unroll_disable*/
     for (int tenant = 0; tenant < Tenants; tenant++) begin
       if (cfg_history[0][tenant] != cfg_history[1][tenant]) begin
-        text = $sformatf("%s [write t%0d %0d/%0d/%0d]", text, tenant, cfg_history[0][tenant].limit,
-                         cfg_history[0][tenant].reserve, cfg_history[0][tenant].xoff_level);
+        text = $sformatf(
+            "%s [write t%0d %0d/%0d/%0d]",
+            text,
+            tenant,
+            cfg_history[0][tenant].limit,
+            cfg_history[0][tenant].reserve,
+            cfg_history[0][tenant].xoff_level
+        );
       end
     end
-    text = $sformatf("%s free %0d/%0d dut %0d", text, shared_free_of(cfg_history[CutDelay]),
-                     shared_free_of(cfg_history[0]), kb_regs_shared_free);
+    text = $sformatf(
+        "%s free %0d/%0d dut %0d",
+        text,
+        shared_free_of(
+            cfg_history[CutDelay]
+        ),
+        shared_free_of(
+            cfg_history[0]
+        ),
+        kb_regs_shared_free
+    );
     if (ig_kb_push_ig1) begin
-      text = $sformatf("%s src %0d tag %h t %0d %s", text, ig_kb_key_ig1.source,
-                       ig_kb_key_ig1.key.tag, ig_kb_key_ig1.key.tenant,
-                       ig_kb_headroom_ig1 ? "H" : "O");
+      text = $sformatf(
+          "%s src %0d tag %h t %0d %s",
+          text,
+          ig_kb_key_ig1.source,
+          ig_kb_key_ig1.key.tag,
+          ig_kb_key_ig1.key.tenant,
+          ig_kb_headroom_ig1 ? "H" : "O"
+      );
     end
     if (complete_now) begin
-      text = $sformatf("%s | done tag %h t %0d %s", text, complete_item.tag,
-                       key_value[complete_item.tag].tenant, complete_recirculate ? "again" : "last");
+      text = $sformatf(
+          "%s | done tag %h t %0d %s",
+          text,
+          complete_item.tag,
+          key_value[complete_item.tag].tenant,
+          complete_recirculate ? "again" : "last"
+      );
     end
-    text = $sformatf("%s | conv %h | src hr %0d %0d %0d %0d | hr_free %b ord_ok %h | xoff %h",
-                     text, convert_now.size() != 0 ? convert_now[0] : 16'h0, tally_source[0],
-                     tally_source[1], tally_source[2], tally_source[3], kb_ig_headroom_free,
-                     kb_ig_ordinary_ok, key_xoff);
+    text = $sformatf(
+        "%s | conv %h | src hr %0d %0d %0d %0d | hr_free %b ord_ok %h | xoff %h",
+        text,
+        convert_now.size() != 0 ? convert_now[0] : 16'h0,
+        tally_source[0],
+        tally_source[1],
+        tally_source[2],
+        tally_source[3],
+        kb_ig_headroom_free,
+        kb_ig_ordinary_ok,
+        key_xoff
+    );
+    /*verilator unroll_disable*/
     for (int tenant = 0; tenant < Tenants; tenant++) begin
       if (live_count[tenant] != 0) begin
         text = $sformatf("%s | t%0d occ %0d head %0d", text, tenant, tally_occ[tenant],
@@ -932,11 +1087,19 @@ module tb_key_buffer_headroom;
       end
     end
     text = {text, " | groups"};
+    /*verilator unroll_disable*/
     for (int tenant = 0; tenant < Tenants; tenant++) begin
+      /*verilator unroll_disable*/
       for (int source = 0; source < Sources; source++) begin
         if (group_live[tenant][source] != 0) begin
-          text = $sformatf("%s t%0d/s%0d %0d-%0d", text, tenant, source,
-                           group_live[tenant][source], hypotheses[0].converted[tenant][source]);
+          text = $sformatf(
+              "%s t%0d/s%0d %0d-%0d",
+              text,
+              tenant,
+              source,
+              group_live[tenant][source],
+              hypotheses[0].converted[tenant][source]
+          );
         end
       end
     end
@@ -953,13 +1116,15 @@ module tb_key_buffer_headroom;
 
     // Grant at SC0
     grants.push_back('{kind: sched_grant_kind_sc0, tenant: sched_grant_tenant_sc0,
-                       generation: sched_grant_generation_sc0});
+                     generation: sched_grant_generation_sc0});
     tenant = int'(sched_grant_tenant_sc0);
     if (sched_grant_kind_sc0 == PassFirst) begin
-      if (wait_count[tenant] == 0) fail($sformatf("first pass granted to empty tenant %0d", tenant));
+      if (wait_count[tenant] == 0)
+        fail($sformatf("first pass granted to empty tenant %0d", tenant));
       else wait_count[tenant]--;
     end else if (sched_grant_kind_sc0 == PassNext) begin
-      if (ready_count[tenant] == 0) fail($sformatf("next pass granted to empty tenant %0d", tenant));
+      if (ready_count[tenant] == 0)
+        fail($sformatf("next pass granted to empty tenant %0d", tenant));
       else ready_count[tenant]--;
     end
 
@@ -1031,6 +1196,7 @@ module tb_key_buffer_headroom;
     foreach (hypotheses[index]) hypotheses[index].xoff_next = xoff_after(hypotheses[index]);
 
     // Handshakes at the ports
+    /*verilator unroll_disable*/
     for (int port = 0; port < Sources; port++) begin
       handshake_last[port] = key_tvalid[port] && key_tready[port];
       if (handshake_last[port]) begin
@@ -1058,14 +1224,17 @@ module tb_key_buffer_headroom;
       if (ig_regs_stall == last_stall_strict) stall_strict_cycles++;
     end
     if (key_xoff != '0) cover_xoff++;
+    /*verilator unroll_disable*/
     for (int source = 0; source < Sources; source++) begin
       if (tally_source[source] == HeadroomPerSourceRule && accepted[source].size() != 0) begin
         cover_source_headroom_full++;
       end
       if (rob_ig_full[source] && accepted[source].size() != 0) cover_rob_full++;
     end
+    /*verilator unroll_disable*/
     for (int tenant_index = 0; tenant_index < Tenants; tenant_index++) begin
       sources_with_headroom = 0;
+      /*verilator unroll_disable*/
       for (int source = 0; source < Sources; source++) begin
         if (group_live[tenant_index][source] > hypotheses[0].converted[tenant_index][source]) begin
           sources_with_headroom++;
@@ -1078,9 +1247,10 @@ module tb_key_buffer_headroom;
     // ago differs from a judgement with the current ones.
     free_delayed = shared_free_of(cfg_history[CutDelay]);
     free_current = shared_free_of(cfg_history[0]);
+    /*verilator unroll_disable*/
     for (int source = 0; source < Sources; source++) begin
       if (accepted[source].size() == 0) continue;
-      tenant = int'(accepted[source][0].tenant);
+      tenant  = int'(accepted[source][0].tenant);
       delayed = budget_of(tenant, cfg_history[CutDelay], free_delayed);
       current = budget_of(tenant, cfg_history[0], free_current);
       if (delayed > 0 && current == 0 && tally_head[tenant] == 0
@@ -1099,12 +1269,14 @@ module tb_key_buffer_headroom;
         cover_minimum_pool_empty++;
       end
     end
+    /*verilator unroll_disable*/
     for (int changed = 0; changed < Tenants; changed++) begin
       if (cfg_history[1][changed].limit < cfg_history[2][changed].limit
           && key_xoff[changed] && !xoff_seen[changed]) begin
         cover_limit_cut_xoff++;
       end
       if (cfg_history[1][changed].reserve > cfg_history[2][changed].reserve) begin
+        /*verilator unroll_disable*/
         for (int tenant_index = 0; tenant_index < Tenants; tenant_index++) begin
           if (tenant_index != changed && key_xoff[tenant_index] && !xoff_seen[tenant_index]) begin
             cover_reserve_raise_xoff++;
@@ -1132,6 +1304,7 @@ module tb_key_buffer_headroom;
     if (reset_request) begin
       reset_request = 1'b0;
       reset_hold = 3;
+      /*verilator unroll_disable*/
       for (int tenant = 0; tenant < Tenants; tenant++) begin
         if (live_count[tenant] > 0) begin
           cover_reset_with_keys++;
@@ -1169,6 +1342,7 @@ module tb_key_buffer_headroom;
       apply_events();
       cycles_since_reset++;
     end
+    /*verilator unroll_disable*/
     for (int age = CutDelay + 1; age > 0; age--) cfg_history[age] = cfg_history[age-1];
     xoff_seen = key_xoff;
     shared_free_seen = int'(kb_regs_shared_free);
@@ -1177,7 +1351,9 @@ module tb_key_buffer_headroom;
   // HANDSHAKE ASSERTIONS
   for (genvar port = 0; port < Sources; port++) begin : g_port
     assert property (@(posedge clk) disable iff (!rst_n) key_tvalid[port] && !key_tready[port]
-        |=> key_tvalid[port] && $stable(key_tdata[port]))
+        |=> key_tvalid[port] && $stable(
+        key_tdata[port]
+    ))
     else fail($sformatf("source %0d withdrew or changed a key before it was taken", port));
   end
 
@@ -1190,8 +1366,15 @@ module tb_key_buffer_headroom;
   endproperty
 
   property xoff_known;
-    @(posedge clk) disable iff (!rst_n) !$isunknown(key_xoff) && !$isunknown(key_tready)
-        && !$isunknown(ig_kb_push_ig1) && !$isunknown(ig_regs_stall);
+    @(posedge clk) disable iff (!rst_n) !$isunknown(
+        key_xoff
+    ) && !$isunknown(
+        key_tready
+    ) && !$isunknown(
+        ig_kb_push_ig1
+    ) && !$isunknown(
+        ig_regs_stall
+    );
   endproperty
 
   assert property (push_allocates)
@@ -1203,6 +1386,7 @@ module tb_key_buffer_headroom;
 
   // PHASES
   task automatic set_defaults();
+    /*verilator unroll_disable*/
     for (int source = 0; source < Sources; source++) begin
       source_rate[source] = 50;
       source_tenants[source] = 16'h000f;
@@ -1235,16 +1419,20 @@ module tb_key_buffer_headroom;
     int idle;
     bit busy;
     idle = 0;
+    /*verilator unroll_disable*/
     for (int source = 0; source < Sources; source++) source_rate[source] = 0;
     sched_idle_percent = 0;
     sched_update_percent = 0;
     sched_tenants = '1;
     config_write_percent = 0;
+    /*verilator unroll_disable*/
     for (int source = 0; source < Sources; source++) rob_capacity[source] = 1 << 30;
     for (int count = 0; count < 20000 && idle < 8; count++) begin
       step();
       busy = key_tvalid != '0 || flight.size() != 0;
+      /*verilator unroll_disable*/
       for (int tenant = 0; tenant < Tenants; tenant++) if (live_count[tenant] != 0) busy = 1'b1;
+      /*verilator unroll_disable*/
       for (int source = 0; source < Sources; source++) begin
         if (accepted[source].size() != 0) busy = 1'b1;
       end
@@ -1261,8 +1449,9 @@ module tb_key_buffer_headroom;
   task automatic configure(input int tenant, input int limit, input int reserve, input int level);
     int tries;
     for (tries = 0; tries < 50; tries++) begin
-      if (cycles_since_write >= WriteSpacing && buffer_write_legal(tenant, limit, reserve, level))
-      begin
+      if (cycles_since_write >= WriteSpacing && buffer_write_legal(
+              tenant, limit, reserve, level
+          )) begin
         write_buffer(tenant, limit, reserve, level);
         step();
         return;
@@ -1273,6 +1462,7 @@ module tb_key_buffer_headroom;
   endtask
 
   task automatic quiet();
+    /*verilator unroll_disable*/
     for (int source = 0; source < Sources; source++) source_rate[source] = 0;
     config_write_percent = 0;
   endtask
@@ -1282,7 +1472,7 @@ module tb_key_buffer_headroom;
       if (cfg_target[tenant].reserve > 8'd4) configure(tenant, 24, 4, 3);
     end
     for (int tenant = 0; tenant < Tenants; tenant++) begin
-      if (cfg_target[tenant] != default_cfg()[tenant]) configure(tenant, 24, 4, 3);
+      if (cfg_target[tenant] != default_cfg() [tenant]) configure(tenant, 24, 4, 3);
     end
   endtask
 
@@ -1305,7 +1495,7 @@ module tb_key_buffer_headroom;
         step();
         waited++;
       end
-      limit = tally_occ[flooder];
+      limit   = tally_occ[flooder];
       reserve = int'(cfg_target[flooder].reserve);
       if (limit > LimitHigh) limit = LimitHigh;
       if (buffer_write_legal(flooder, limit, reserve, 1)) write_buffer(flooder, limit, reserve, 1);
@@ -1367,6 +1557,7 @@ module tb_key_buffer_headroom;
 
     for (int round = 0; round < rounds; round++) begin
       set_defaults();
+      /*verilator unroll_disable*/
       for (int source = 0; source < Sources; source++) begin
         source_tenants[source] = CompeteTenants;
         source_rate[source] = 90;
@@ -1450,6 +1641,7 @@ module tb_key_buffer_headroom;
     source_tenants[1] = 16'h0014;
     source_tenants[2] = 16'h0070;
     source_tenants[3] = 16'h0048;
+    /*verilator unroll_disable*/
     for (int source = 0; source < Sources; source++) begin
       source_rate[source] = 85;
       source_honours[source] = 1'b0;
@@ -1462,12 +1654,14 @@ module tb_key_buffer_headroom;
     source_tenants[1] = 16'h0008;
     source_tenants[2] = 16'h0010;
     source_tenants[3] = 16'h0060;
+    /*verilator unroll_disable*/
     for (int source = 0; source < Sources; source++) source_honours[source] = 1'b1;
     run("honour", 4000);
 
     // A scheduler that favours a few tenants lets the others' headroom keys wait long
     sched_tenants = 16'h0034;
     sched_idle_percent = 30;
+    /*verilator unroll_disable*/
     for (int source = 0; source < Sources; source++) source_honours[source] = 1'b0;
     run("starve", 1500);
     sched_tenants = '1;
@@ -1487,8 +1681,9 @@ module tb_key_buffer_headroom;
     source_tenants[1] = 16'h0008;
     source_tenants[2] = 16'h0004;
     source_tenants[3] = 16'h00f0;
+    /*verilator unroll_disable*/
     for (int source = 0; source < Sources; source++) source_rate[source] = 80;
-    source_honours[1] = 1'b0;
+    source_honours[1]  = 1'b0;
     sched_idle_percent = 50;
     run("minimum", 4000);
 
@@ -1518,6 +1713,7 @@ module tb_key_buffer_headroom;
     source_rate[1] = 100;
     source_rate[2] = 0;
     source_rate[3] = 0;
+    /*verilator unroll_disable*/
     for (int source = 0; source < Sources; source++) source_honours[source] = 1'b0;
     source_rate[0] = 60;
     source_rate[1] = 60;
@@ -1548,6 +1744,7 @@ module tb_key_buffer_headroom;
     source_tenants[1] = 16'h0036;
     source_tenants[2] = 16'h00c2;
     source_tenants[3] = 16'h0f00;
+    /*verilator unroll_disable*/
     for (int source = 0; source < Sources; source++) begin
       source_rate[source] = 70;
       source_honours[source] = source[0];
@@ -1555,6 +1752,7 @@ module tb_key_buffer_headroom;
     end
     sched_idle_percent = 45;
     run("mixed", 3000);
+    /*verilator unroll_disable*/
     for (int source = 0; source < Sources; source++) rob_capacity[source] = 1 << 30;
     run("mixed", 2000);
 
@@ -1567,6 +1765,7 @@ module tb_key_buffer_headroom;
     source_tenants[1] = 16'h0001;
     source_tenants[2] = 16'h0002;
     source_tenants[3] = 16'h0003;
+    /*verilator unroll_disable*/
     for (int source = 0; source < Sources; source++) begin
       source_rate[source] = 80;
       source_honours[source] = source != 3;
@@ -1599,10 +1798,9 @@ module tb_key_buffer_headroom;
              stall_loose_cycles, stall_strict_cycles);
     $display("conversion settings still possible: delayed %0d, current %0d",
              interpretation_seen[0], interpretation_seen[1]);
-    $display("hypotheses: peak %0d, %0d dropped at the limit", hypothesis_peak,
-             hypotheses_dropped);
-    $display("%0d keys accepted, %0d admitted, %0d done, %0d cycles", keys_accepted,
-             keys_admitted, keys_done, cycle);
+    $display("hypotheses: peak %0d, %0d dropped at the limit", hypothesis_peak, hypotheses_dropped);
+    $display("%0d keys accepted, %0d admitted, %0d done, %0d cycles", keys_accepted, keys_admitted,
+             keys_done, cycle);
     if (error_count != 0) begin
       $fatal(1, "TEST FAILED tb_key_buffer_headroom: %0d errors", error_count);
     end
