@@ -11,7 +11,7 @@ No test is known to fail.
 Missed targets and limits
 -------------------------
 
-- Timing of the key buffer: the completion no longer reads the released entry and the budget compares only sums of registers, but full-size V4 synthesis (``make synth``) still reports the key buffer at -248 ps in 41 endpoints, from the conversion flags through the conversion order into the admission flags. These slacks are taken before any repair, while synthesis sizes the netlist to its own layout estimate, which meets 450 MHz with 7 ps to spare. In the three runs made while the budget logic was reworked the worst key-buffer slack was -293, -357 and -248 ps and the count of failing endpoints 97, 51 and 41, so the figure follows the sizing of each run as much as the depth of the logic.
+- Timing of the key buffer: the completion no longer reads the released entry and the budget compares only sums of registers, but full-size V4 synthesis (``make synth``) still reports the key buffer at -248 ps in 41 endpoints, from the conversion flags through the conversion order into the admission flags. These slacks are taken before any repair, while synthesis sizes the netlist to its own layout estimate, which meets 450 MHz with 7 ps to spare. In the three runs made while the budget logic was reworked the worst key-buffer slack was -293, -357 and -248 ps and the count of failing endpoints 97, 51 and 41, so the figure follows the sizing of each run as much as the depth of the logic. The key buffer has no size parameter, and its own layout at full size meets the clock at both corners, worst setup +170 ps at WC in V6 (``make pnr``).
 - In the same ``make synth`` run the reorder buffer misses by -207 ps in 64 endpoints, all on one result bit from the bucket match that a single inverter drives to 64 RAM pins, because the report is taken before any repair. The two runs before it, with the same reorder-buffer RTL, had no negative slack there.
 - Capacity: one tenant of 32K V4 rules (16K V6) cannot be placed in 4,096 bucket rows, because replicas, part-filled rows and the free-row reserve also take slots. About 22K to 24K ACL-style V4 rules fit at index width 14, and firewall-style sets of 32K overflow the 64 spill entries. The bucket memory holds 32,768 rule slots (16,384 in V6) as specified.
 - Update slots come at most once every 7 cycles whatever ``UPDATE_GAP`` says, because the update engine holds a command until its slot has passed the bucket stage.
@@ -39,4 +39,6 @@ Testbench limits
 - ``top_builder_firewall_*`` place their rules with the replica-weighted key, because the equation 5 key overflows the four-row chains of the V6 firewall-style set with its 32 spill entries.
 - ``top_insert_rate_*`` place their ACL-style base set with the equation 5 key, and ``top_insert_rate_firewall_*`` uses the replica-weighted key, because with the equation 5 key 38 of its 64 inserts would go to the spill and the rate would mostly measure spill writes.
 - ``top_wildcard_replicated_*``, ``top_hitless_saturated_*`` and the other tests that lay rules out at fixed MSB positions do not use the builder's key selection.
+- No top-level test places a chain that ends on the last bucket row, and none makes a spill winner come from the last four spill candidates, so planted faults M38 and M40 are caught only by the front and match unit tests.
+- ``top_reserve_raise_headroom_*`` bound the held headroom keys from the port counts and assume that the tenants which honour xoff hold none, which the test does not check.
 - The fairness tests compare the peak reorder occupancy of a tenant sending on four sources with ``ROB_SLOTS`` rather than with the specification's bound, which passes 2,048 for such a tenant.
