@@ -39,6 +39,6 @@ Testbench limits
 - ``top_builder_firewall_*`` place their rules with the replica-weighted key, because the equation 5 key overflows the four-row chains of the V6 firewall-style set with its 32 spill entries.
 - ``top_insert_rate_*`` place their ACL-style base set with the equation 5 key, and ``top_insert_rate_firewall_*`` uses the replica-weighted key, because with the equation 5 key 38 of its 64 inserts would go to the spill and the rate would mostly measure spill writes.
 - ``top_wildcard_replicated_*``, ``top_hitless_saturated_*`` and the other tests that lay rules out at fixed MSB positions do not use the builder's key selection.
-- No top-level test places a chain that ends on the last bucket row, and none makes a spill winner come from the last four spill candidates, so planted faults M38 and M40 are caught only by the front and match unit tests.
+- No top-level test places a chain that ends on the last bucket row or catches a wrong choice among the spill table's last four candidates, so planted faults M38 and M40 are caught only by the front and match unit tests.
 - ``top_reserve_raise_headroom_*`` bound the held headroom keys from the port counts and assume that the tenants which honour xoff hold none, which the test does not check.
 - The fairness tests compare the peak reorder occupancy of a tenant sending on four sources with ``ROB_SLOTS`` rather than with the specification's bound, which passes 2,048 for such a tenant.
