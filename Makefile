@@ -27,7 +27,12 @@ export TEST_LIST KNOWN_FAILING TEST_BUILD_DIR TEST_JOBS TEST_TIMEOUT
 LINT_TARGETS := $(foreach variant,$(VARIANTS),lint-verilator-$(variant) lint-slang-$(variant))
 ELAB_TARGETS := $(addprefix elab-,$(VARIANTS))
 
-.PHONY: all lint test elab synth mutants $(LINT_TARGETS) $(ELAB_TARGETS)
+# CONNECTION TRACKER
+CT_TOP := pac_ct_top
+CT_LINT_TARGETS := $(foreach variant,$(VARIANTS),lint-verilator-ct-$(variant) lint-slang-ct-$(variant))
+CT_ELAB_TARGETS := $(addprefix elab-ct-,$(VARIANTS))
+
+.PHONY: all lint test elab synth mutants $(LINT_TARGETS) $(ELAB_TARGETS) $(CT_LINT_TARGETS) $(CT_ELAB_TARGETS)
 
 all: lint test elab
 
@@ -41,6 +46,12 @@ $(addprefix lint-verilator-,$(VARIANTS)): lint-verilator-%: rtl/pac_%.f $(MACRO_
 $(addprefix lint-slang-,$(VARIANTS)): lint-slang-%: rtl/pac_%.f $(MACRO_LIST) $(LINT_WAIVERS_SLANG)
 	$(SLANG_LINT) --top $(TOP) -f $(LINT_WAIVERS_SLANG) -f $< -f $(MACRO_LIST)
 
+$(addprefix lint-verilator-ct-,$(VARIANTS)): lint-verilator-ct-%: rtl/conntrack/pac_ct_%.f $(MACRO_LIST) $(LINT_WAIVERS_VERILATOR)
+	$(VLT_LINT) --top-module $(CT_TOP) -f $< -f $(MACRO_LIST) $(LINT_WAIVERS_VERILATOR)
+
+$(addprefix lint-slang-ct-,$(VARIANTS)): lint-slang-ct-%: rtl/conntrack/pac_ct_%.f $(MACRO_LIST) $(LINT_WAIVERS_SLANG)
+	$(SLANG_LINT) --top $(CT_TOP) -f $(LINT_WAIVERS_SLANG) -f $< -f $(MACRO_LIST)
+
 # TESTS
 test:
 	bash dv/run_tests.sh
@@ -51,6 +62,10 @@ elab: $(ELAB_TARGETS)
 $(ELAB_TARGETS): elab-%: rtl/pac_%.f $(MACRO_LIST)
 	@mkdir -p $(BUILD_DIR)/elab
 	$(call elab_run,$(TOP),$<,$(macro_sources),$(MACRO_MODULES),$(BUILD_DIR)/elab/$*_)
+
+$(CT_ELAB_TARGETS): elab-ct-%: rtl/conntrack/pac_ct_%.f $(MACRO_LIST)
+	@mkdir -p $(BUILD_DIR)/elab
+	$(call elab_run,$(CT_TOP),$<,$(macro_sources),$(MACRO_MODULES),$(BUILD_DIR)/elab/ct_$*_)
 
 # SYNTHESIS, FULL SIZE, SLOW CORNER
 synth: rtl/pac_v4.f syn/pac_top.sdc

@@ -681,7 +681,7 @@ Write rules, each refused with SLVERR:
 - ``MAX_WALK`` of 0.
 - ``TIMEOUT[s]`` with any bit above bit 14 set.
 - ``LIMIT[t]`` above the capacity.
-- ``HASH_KEY0`` or ``HASH_KEY1`` while ``ENABLE`` is 1, while ``CLEAR_BUSY`` is 1, or while any ``COUNT`` is not 0.
+- ``HASH_KEY0`` or ``HASH_KEY1`` while ``ENABLE`` is 1, while ``CLEAR_BUSY`` or ``PENDING`` is 1, or while any ``COUNT`` is not 0.
 - A mailbox key register or ``MBOX_COMMAND`` while ``PENDING`` is 1, ``MBOX_COMMAND`` while ``CLEAR_BUSY`` is 1, an ``INSERT`` whose state does not suit the protocol, and a ``FLUSH`` of a tenant whose ``FLUSH_PENDING`` bit is set.
 
 Register writes take effect for every key taken on the key port after the write response. Lowering a limit below a tenant's count removes nothing.
