@@ -35,7 +35,6 @@ module pac_key_budget
   // xoff and the free shared count follow the register block at once. Admission
   // follows it BudgetCutDelay cycles later, and its flags are registered, so the
   // admission copy is one stage short of that.
-  logic  [ViewStages-1:0][    Tenants-1:0][BudgetWidth-1:0] limit_view_q;
   logic  [ViewStages-1:0][    Tenants-1:0][BudgetWidth-1:0] reserve_view_q;
   room_t [ViewStages-1:0]                                   pool_view_q;
   room_t                                                    pool_now;
@@ -48,17 +47,14 @@ module pac_key_budget
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      limit_view_q   <= {(ViewStages * Tenants) {DefaultLimit}};
       reserve_view_q <= {(ViewStages * Tenants) {DefaultReserve}};
       pool_view_q    <= {ViewStages{room_t'(ReserveSumMax - Tenants * DefaultReserve)}};
     end else begin
       for (int tenant = 0; tenant < Tenants; tenant++) begin
-        limit_view_q[0][tenant]   <= regs_tenant_cfg[tenant].limit;
         reserve_view_q[0][tenant] <= regs_tenant_cfg[tenant].reserve;
       end
       pool_view_q[0] <= pool_now;
       for (int stage = 1; stage < ViewStages; stage++) begin
-        limit_view_q[stage]   <= limit_view_q[stage-1];
         reserve_view_q[stage] <= reserve_view_q[stage-1];
         pool_view_q[stage]    <= pool_view_q[stage-1];
       end
@@ -270,7 +266,24 @@ module pac_key_budget
   (* keep *)above_t [Tenants-1:0]                  reserve_table_stay;
   (* keep *)above_t [Tenants-1:0]                  reserve_table_rise;
 
+  // Only the table reads the limit, one stage ahead of admission, so its copy of
+  // the settings is one stage shorter than the reserve's.
   if (ViewStages > 1) begin : g_ahead_view
+    logic [ViewStages-2:0][Tenants-1:0][BudgetWidth-1:0] limit_view_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        limit_view_q <= {((ViewStages - 1) * Tenants) {DefaultLimit}};
+      end else begin
+        for (int tenant = 0; tenant < Tenants; tenant++) begin
+          limit_view_q[0][tenant] <= regs_tenant_cfg[tenant].limit;
+        end
+        for (int stage = 1; stage < ViewStages - 1; stage++) begin
+          limit_view_q[stage] <= limit_view_q[stage-1];
+        end
+      end
+    end
+
     assign limit_ahead   = limit_view_q[ViewStages-2];
     assign reserve_ahead = reserve_view_q[ViewStages-2];
   end else begin : g_ahead_regs
