@@ -1,0 +1,1 @@
+rtl/conntrack/checkers/pac_ct_hash_checker.sv
