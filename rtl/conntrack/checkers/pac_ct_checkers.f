@@ -1,1 +1,3 @@
 rtl/conntrack/checkers/pac_ct_hash_checker.sv
+rtl/conntrack/checkers/pac_ct_sched_checker.sv
+rtl/conntrack/checkers/pac_ct_cuckoo_checker.sv

@@ -1,0 +1,364 @@
+// Assertions on the op scheduler.
+module pac_ct_sched_checker
+  import pac_ct_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic [MaintGapWidth-1:0] regs_maint_gap,
+    input logic table_clear_busy,
+    input logic ingress_sched_key_valid,
+    input pac_ct_op_t ingress_sched_key_op,
+    input logic sched_ingress_key_ready,
+    input logic ingress_sched_mailbox_valid,
+    input pac_ct_op_t ingress_sched_mailbox_op,
+    input logic sched_ingress_mailbox_ready,
+    input logic cuckoo_sched_move_valid,
+    input pac_ct_op_t cuckoo_sched_move_op,
+    input logic sched_cuckoo_move_ready,
+    input logic aging_sched_scan_valid,
+    input pac_ct_op_t aging_sched_scan_op,
+    input logic sched_aging_scan_ready,
+    input logic [StampWidth-1:0] aging_sched_tick,
+    input logic [Tenants-1:0] aging_sched_epochs,
+    input logic sched_aging_flush_valid_cs0,
+    input logic [TenantWidth-1:0] sched_aging_flush_tenant_cs0,
+    input logic [Ways-1:0][QueueUsedWidth-1:0] table_sched_queue_used,
+    input logic [ResultUsedWidth-1:0] track_sched_result_used,
+    input logic [StagingFreeWidth-1:0] aging_sched_staging_free,
+    input logic sched_table_op_valid_cr0,
+    input pac_ct_op_t sched_table_op_cr0
+);
+
+  localparam int Sources = 4;
+  localparam int SourceKey = 0;
+  localparam int SourceMailbox = 1;
+  localparam int SourceMove = 2;
+  localparam int SourceScan = 3;
+  localparam int WaitWidth = 8;
+  localparam int ScanSlack = 32;  // the specification's scan bound beyond 4 * MAINT_GAP
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  function automatic int op_events(input pac_ct_op_e kind, input logic create);
+    case (kind)
+      OpScan:           return EventsPerOp;
+      OpKey:            return int'(create);
+      OpInsert, OpMove: return 1;
+      default:          return 0;
+    endcase
+  endfunction
+
+  // HANDSHAKES
+  logic       [Sources-1:0] valid;
+  logic       [Sources-1:0] ready;
+  logic       [Sources-1:0] fire;
+  pac_ct_op_t [Sources-1:0] source_op;
+  logic                     maint_fire;
+  logic                     any_fire;
+
+  assign valid = {
+    aging_sched_scan_valid,
+    cuckoo_sched_move_valid,
+    ingress_sched_mailbox_valid,
+    ingress_sched_key_valid
+  };
+  assign ready = {
+    sched_aging_scan_ready,
+    sched_cuckoo_move_ready,
+    sched_ingress_mailbox_ready,
+    sched_ingress_key_ready
+  };
+  assign source_op = {
+    aging_sched_scan_op, cuckoo_sched_move_op, ingress_sched_mailbox_op, ingress_sched_key_op
+  };
+  assign fire = valid & ready;
+  assign maint_fire = |fire[SourceScan:SourceMailbox];
+  assign any_fire = |fire;
+
+  a_one_op :
+  assert property ($onehot0(ready))
+  else $error("scheduler ready %b to more than one source", ready);
+
+  a_ready_valid :
+  assert property ((ready & ~valid) == '0)
+  else $error("scheduler ready %b without valid %b", ready, valid);
+
+  a_clear_quiet :
+  assert property (table_clear_busy |-> !any_fire)
+  else $error("op issued while the clear runs");
+
+  for (genvar s = 0; s < Sources; s++) begin : g_source
+    a_valid_held :
+    assert property (valid[s] && !ready[s] |=> valid[s])
+    else $error("source %0d dropped valid before ready", s);
+
+    a_op_stable :
+    assert property (valid[s] && !ready[s] |=> $stable(source_op[s]))
+    else $error("source %0d changed its op while waiting", s);
+  end
+
+  a_key_kind :
+  assert property (ingress_sched_key_valid |-> ingress_sched_key_op.kind == OpKey);
+
+  a_mailbox_kind :
+  assert property (ingress_sched_mailbox_valid |->
+                   ingress_sched_mailbox_op.kind inside {OpLookup, OpInsert, OpDelete, OpFlush});
+
+  a_move_kind :
+  assert property (valid[SourceMove] |-> source_op[SourceMove].kind == OpMove);
+
+  a_scan_kind :
+  assert property (valid[SourceScan] |-> source_op[SourceScan].kind == OpScan);
+
+  a_maint_gap_range :
+  assert property (regs_maint_gap >= MaintGapWidth'(MaintGapMin) &&
+                   regs_maint_gap <= MaintGapWidth'(MaintGapMax));
+
+  // ISSUED OP
+  pac_ct_op_t issued_op;
+
+  always_comb begin
+    issued_op = '0;
+    for (int s = 0; s < Sources; s++) begin
+      if (fire[s]) begin
+        issued_op = source_op[s];
+      end
+    end
+    issued_op.tick   = aging_sched_tick;
+    issued_op.epochs = aging_sched_epochs;
+  end
+
+  a_cr0_valid :
+  assert property (sched_table_op_valid_cr0 == $past(any_fire))
+  else $error("CR0 valid %b one cycle after issue %b", sched_table_op_valid_cr0, $past(any_fire));
+
+  a_cr0_op :
+  assert property (any_fire |=> sched_table_op_cr0 == $past(issued_op))
+  else $error("CR0 op differs from the op issued with its tick and epochs");
+
+  a_flush_pulse :
+  assert property (sched_aging_flush_valid_cs0 ==
+                   (fire[SourceMailbox] && ingress_sched_mailbox_op.kind == OpFlush))
+  else
+    $error("flush pulse %b for mailbox issue %b", sched_aging_flush_valid_cs0, fire[SourceMailbox]);
+
+  a_flush_tenant :
+  assert property (sched_aging_flush_valid_cs0 |->
+                   sched_aging_flush_tenant_cs0 == ingress_sched_mailbox_op.ckey.tenant);
+
+  // OPS NOT YET IN THE COUNTS
+  // The CR0 register now and in the cycles before holds the ops issued from
+  // t - 1 back to t - IssueToCommit, whose commits no count holds yet.
+  localparam int Window = IssueToCommit;
+
+  logic [Window-2:0] past_op_q;
+  logic [Window-2:0] past_key_q;
+  int                past_events_q[Window-1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      past_op_q  <= '0;
+      past_key_q <= '0;
+      for (int i = 0; i < Window - 1; i++) begin
+        past_events_q[i] <= 0;
+      end
+    end else begin
+      past_op_q <= {past_op_q[Window-3:0], sched_table_op_valid_cr0};
+      past_key_q <= {
+        past_key_q[Window-3:0], sched_table_op_valid_cr0 && sched_table_op_cr0.kind == OpKey
+      };
+      past_events_q[0] <= sched_table_op_valid_cr0 ? op_events(
+          sched_table_op_cr0.kind, sched_table_op_cr0.create
+      ) : 0;
+      for (int i = 1; i < Window - 1; i++) begin
+        past_events_q[i] <= past_events_q[i-1];
+      end
+    end
+  end
+
+  int window_ops;
+  int window_keys;
+  int window_events;
+
+  always_comb begin
+    window_ops = int'(sched_table_op_valid_cr0);
+    window_keys = int'(sched_table_op_valid_cr0 && sched_table_op_cr0.kind == OpKey);
+    window_events = sched_table_op_valid_cr0 ?
+        op_events(sched_table_op_cr0.kind, sched_table_op_cr0.create) : 0;
+    for (int i = 0; i < Window - 1; i++) begin
+      window_ops += int'(past_op_q[i]);
+      window_keys += int'(past_key_q[i]);
+      window_events += past_events_q[i];
+    end
+  end
+
+  a_result_room :
+  assert property (fire[SourceKey] |->
+                   int'(track_sched_result_used) + window_keys + 1 <= ResultQueueDepth)
+  else
+    $error(
+        "key issued with %0d results queued and %0d keys in flight",
+        track_sched_result_used,
+        window_keys
+    );
+
+  for (genvar w = 0; w < Ways; w++) begin : g_write_room
+    a_write_room :
+    assert property (any_fire |->
+                     int'(table_sched_queue_used[w]) + window_ops + 1 <= WriteQueueDepth)
+    else
+      $error(
+          "op issued with %0d writes queued in way %0d and %0d ops in flight",
+          table_sched_queue_used[w],
+          w,
+          window_ops
+      );
+  end
+
+  a_staging_room :
+  assert property (any_fire |-> window_events + op_events(
+      issued_op.kind, issued_op.create
+  ) <= int'(aging_sched_staging_free))
+  else
+    $error(
+        "op issued with %0d staging entries free and %0d events reserved",
+        aging_sched_staging_free,
+        window_events
+    );
+
+  // COULD ISSUE
+  // The scheduler holds every op one cycle longer than the window above and keeps
+  // nine staging entries for a waiting scan, so "could issue" is judged by the
+  // same rules here.
+  logic held_op_q;
+  logic held_key_q;
+  int   held_events_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_op_q     <= 1'b0;
+      held_key_q    <= 1'b0;
+      held_events_q <= 0;
+    end else begin
+      held_op_q     <= past_op_q[Window-2];
+      held_key_q    <= past_key_q[Window-2];
+      held_events_q <= past_events_q[Window-2];
+    end
+  end
+
+  logic [Sources-1:0] could;
+
+  always_comb begin
+    for (int s = 0; s < Sources; s++) begin
+      int need;
+      need = op_events(source_op[s].kind, source_op[s].create);
+      if (s != SourceScan && need != 0 && aging_sched_scan_valid) begin
+        need += EventsPerOp;
+      end
+      could[s] = valid[s] && !table_clear_busy &&
+          window_events + int'(held_events_q) + need <= int'(aging_sched_staging_free);
+      for (int w = 0; w < Ways; w++) begin
+        if (int'(table_sched_queue_used[w]) + window_ops + int'(held_op_q) + 1 > WriteQueueDepth)
+        begin
+          could[s] = 1'b0;
+        end
+      end
+    end
+    if (int'(track_sched_result_used) + window_keys + int'(held_key_q) + 1 > ResultQueueDepth) begin
+      could[SourceKey] = 1'b0;
+    end
+  end
+
+  // MAINTENANCE SHARE
+  logic [WaitWidth-1:0] since_maint_q;  // cycles since the last maintenance issue
+  logic                 share_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_maint_q <= '1;
+    end else if (maint_fire) begin
+      since_maint_q <= WaitWidth'(1);
+    end else if (since_maint_q != '1) begin
+      since_maint_q <= since_maint_q + 1'b1;
+    end
+  end
+
+  assign share_open = since_maint_q >= WaitWidth'(regs_maint_gap);
+
+  a_share :
+  assert property (maint_fire && could[SourceKey] |-> share_open)
+  else
+    $error(
+        "maintenance issued %0d cycles after the last one while a key could issue", since_maint_q
+    );
+
+  a_share_first :
+  assert property (|could[SourceScan:SourceMailbox] && (share_open || !could[SourceKey]) |->
+                   maint_fire)
+  else $error("a key took a slot that the maintenance share gave");
+
+  a_work_conserving :
+  assert property (|could |-> any_fire)
+  else $error("no op issued while sources %b could", could);
+
+  a_could_fire :
+  assert property ((fire & ~could) == '0)
+  else $error("issue %b from a source without room %b", fire, could);
+
+  // MAINTENANCE ROUND ROBIN
+  // A maintenance source that could issue throughout is passed over by at most
+  // two maintenance issues of the others.
+  logic [Sources-1:0][1:0] passed_over_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      passed_over_q <= '0;
+    end else begin
+      for (int s = SourceMailbox; s <= SourceScan; s++) begin
+        if (!could[s] || fire[s]) begin
+          passed_over_q[s] <= '0;
+        end else if (maint_fire && passed_over_q[s] != 2'd3) begin
+          passed_over_q[s] <= passed_over_q[s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar s = SourceMailbox; s <= SourceScan; s++) begin : g_fair
+    a_round_robin :
+    assert property (passed_over_q[s] < 2'd3)
+    else $error("maintenance source %0d passed over three times", s);
+  end
+
+  // SCAN BOUND
+  // A waiting scan is judged against the largest MAINT_GAP seen while it waits.
+  logic [    WaitWidth-1:0] scan_wait_q;
+  logic [MaintGapWidth-1:0] scan_gap_q;
+  logic [MaintGapWidth-1:0] scan_gap;
+
+  assign scan_gap = (scan_wait_q != '0 && scan_gap_q > regs_maint_gap) ? scan_gap_q :
+      regs_maint_gap;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_wait_q <= '0;
+      scan_gap_q  <= '0;
+    end else if (aging_sched_scan_valid && !sched_aging_scan_ready) begin
+      scan_wait_q <= scan_wait_q + 1'b1;
+      scan_gap_q  <= scan_gap;
+    end else begin
+      scan_wait_q <= '0;
+      scan_gap_q  <= '0;
+    end
+  end
+
+  a_scan_bound :
+  assert property (aging_sched_scan_valid |-> int'(scan_wait_q) <= 4 * int'(scan_gap) + ScanSlack)
+  else $error("scan waited %0d cycles with MAINT_GAP %0d", scan_wait_q, scan_gap);
+
+endmodule
+
+bind pac_ct_sched pac_ct_sched_checker u_checker (.*);
