@@ -270,4 +270,13 @@ package pac_ct_pkg;
   // COUNTERS
   localparam int CountKinds = 6;                 // one per result status
 
+  // ORIGIN OF AN ENTRY IN A COMMIT, FOR THE OP ONE BEHIND
+  typedef enum logic [1:0] {
+    SourceKept  = 2'd0,                          // as the op read it
+    SourceFresh = 2'd1,                          // the op's own key, stamp and epoch
+    SourceMoved = 2'd2,                          // slot: the move's stash entry, stash: the victim
+    SourceEmpty = 2'd3                           // removed or moved away
+  } pac_ct_source_e;
+  localparam int StateCodes = 16;                // every 4-bit state code
+
 endpackage

@@ -120,6 +120,8 @@ module pac_ct_top
   pac_ct_stash_write_t                            track_stash_write_cc0;
   pac_ct_stash_entry_t   [StashEntries-1:0]       stash_track_entries_ct1;
   logic                  [StashEntries-1:0]       stash_track_match_ct1;
+  logic                  [StashEntries-1:0]       stash_track_dead_ct1;
+  logic                  [StashEntries-1:0]       stash_track_flushed_ct1;
   logic                  [Tenants-1:0][ChargeWidth-1:0] stash_track_charge;
   logic                  [StashEntries-1:0]       stash_cuckoo_occupied;
   logic                  [StashEntries-1:0][TenantWidth-1:0] stash_cuckoo_charge;
@@ -258,11 +260,14 @@ module pac_ct_top
   pac_ct_stash u_stash (
     .clk                     (clk),
     .rst_n                   (rst_n_sync),
+    .regs_timeout            (regs_timeout),
     .table_track_op_valid_ct0(table_track_op_valid_ct0),
     .table_track_op_ct0      (table_track_op_ct0),
     .track_stash_write_cc0   (track_stash_write_cc0),
     .stash_track_entries_ct1 (stash_track_entries_ct1),
     .stash_track_match_ct1   (stash_track_match_ct1),
+    .stash_track_dead_ct1    (stash_track_dead_ct1),
+    .stash_track_flushed_ct1 (stash_track_flushed_ct1),
     .stash_track_charge      (stash_track_charge),
     .stash_cuckoo_occupied   (stash_cuckoo_occupied),
     .stash_cuckoo_charge     (stash_cuckoo_charge),
@@ -284,6 +289,8 @@ module pac_ct_top
     .track_stash_write_cc0       (track_stash_write_cc0),
     .stash_track_entries_ct1     (stash_track_entries_ct1),
     .stash_track_match_ct1       (stash_track_match_ct1),
+    .stash_track_dead_ct1        (stash_track_dead_ct1),
+    .stash_track_flushed_ct1     (stash_track_flushed_ct1),
     .stash_track_charge          (stash_track_charge),
     .result_tvalid               (result_tvalid),
     .result_tready               (result_tready),

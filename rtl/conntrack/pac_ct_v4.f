@@ -7,7 +7,12 @@ rtl/conntrack/pac_ct_hash.sv
 rtl/conntrack/pac_ct_ingress.sv
 rtl/conntrack/pac_ct_sched.sv
 rtl/conntrack/pac_ct_table.sv
+rtl/conntrack/pac_ct_age.sv
 rtl/conntrack/pac_ct_stash.sv
+rtl/conntrack/pac_ct_track_tcp.sv
+rtl/conntrack/pac_ct_track_view.sv
+rtl/conntrack/pac_ct_track_decide.sv
+rtl/conntrack/pac_ct_result_queue.sv
 rtl/conntrack/pac_ct_track.sv
 rtl/conntrack/pac_ct_cuckoo.sv
 rtl/conntrack/pac_ct_aging.sv
