@@ -1,3 +1,5 @@
 rtl/conntrack/checkers/pac_ct_hash_checker.sv
 rtl/conntrack/checkers/pac_ct_sched_checker.sv
 rtl/conntrack/checkers/pac_ct_cuckoo_checker.sv
+rtl/conntrack/checkers/pac_ct_stash_checker.sv
+rtl/conntrack/checkers/pac_ct_track_checker.sv
