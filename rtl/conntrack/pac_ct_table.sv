@@ -19,9 +19,9 @@ module pac_ct_table
     input  pac_ct_row_write_t [Ways-1:0]                     track_table_write_cc0,
 
     // OPS OUT
-    output logic                        table_track_op_valid_ct0,
-    output pac_ct_op_t                  table_track_op_ct0,
-    output pac_ct_row_t [Ways-1:0]      table_track_rows_ct0
+    output logic                   table_track_op_valid_ct0,
+    output pac_ct_op_t             table_track_op_ct0,
+    output pac_ct_row_t [Ways-1:0] table_track_rows_ct0
 );
 
   // SIZES
@@ -100,26 +100,26 @@ module pac_ct_table
   // WRITE QUEUES
   // Entries keep their place from push to drain, so a forwarded entry can be
   // read by its index one cycle after the compare.
-  logic        [Ways-1:0][WriteQueueDepth-1:0]                 queue_valid;
-  logic        [Ways-1:0][WriteQueueDepth-1:0][   RowBits-1:0] queue_row;
-  pac_ct_row_t [Ways-1:0][WriteQueueDepth-1:0]                 queue_image;
-  logic        [Ways-1:0][QueueIndexWidth-1:0]                 queue_head;
-  logic        [Ways-1:0][QueueIndexWidth-1:0]                 queue_tail;
-  logic        [Ways-1:0][ QueueUsedWidth-1:0]                 queue_used;
-  logic        [Ways-1:0]                                      push_cc0;
-  logic        [Ways-1:0]                                      drain_cr0;
-  logic        [Ways-1:0][        RowBits-1:0]                 head_row;
-  logic        [Ways-1:0][      BankWidth-1:0]                 head_bank;
-  logic        [Ways-1:0][BankAddressWidth-1:0]                head_address;
-  pac_ct_row_t [Ways-1:0]                                      head_image;
+  logic        [Ways-1:0][ WriteQueueDepth-1:0]              queue_valid;
+  logic        [Ways-1:0][ WriteQueueDepth-1:0][RowBits-1:0] queue_row;
+  pac_ct_row_t [Ways-1:0][ WriteQueueDepth-1:0]              queue_image;
+  logic        [Ways-1:0][ QueueIndexWidth-1:0]              queue_head;
+  logic        [Ways-1:0][ QueueIndexWidth-1:0]              queue_tail;
+  logic        [Ways-1:0][  QueueUsedWidth-1:0]              queue_used;
+  logic        [Ways-1:0]                                    push_cc0;
+  logic        [Ways-1:0]                                    drain_cr0;
+  logic        [Ways-1:0][         RowBits-1:0]              head_row;
+  logic        [Ways-1:0][       BankWidth-1:0]              head_bank;
+  logic        [Ways-1:0][BankAddressWidth-1:0]              head_address;
+  pac_ct_row_t [Ways-1:0]                                    head_image;
 
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
-      push_cc0[w]     = write_valid_cc0[w];
-      head_row[w]     = queue_row[w][queue_head[w]];
-      head_bank[w]    = head_row[w][BankWidth-1:0];
+      push_cc0[w] = write_valid_cc0[w];
+      head_row[w] = queue_row[w][queue_head[w]];
+      head_bank[w] = head_row[w][BankWidth-1:0];
       head_address[w] = head_row[w][RowBits-1:BankWidth];
-      head_image[w]   = queue_image[w][queue_head[w]];
+      head_image[w] = queue_image[w][queue_head[w]];
       drain_cr0[w]    = !table_clear_busy && queue_used[w] != '0
           && !(sched_table_op_valid_cr0 && op_bank_cr0[w] == head_bank[w]);
     end
@@ -174,9 +174,8 @@ module pac_ct_table
     for (int w = 0; w < Ways; w++) begin
       bank_write_data_cr0[w] = table_clear_busy ? '0 : head_image[w];
       for (int b = 0; b < BanksPerWay; b++) begin
-        bank_read_cr0[w][b] = sched_table_op_valid_cr0 && op_bank_cr0[w] == BankWidth'(b);
-        bank_write_cr0[w][b] = table_clear_busy
-            || (drain_cr0[w] && head_bank[w] == BankWidth'(b));
+        bank_read_cr0[w][b]  = sched_table_op_valid_cr0 && op_bank_cr0[w] == BankWidth'(b);
+        bank_write_cr0[w][b] = table_clear_busy || (drain_cr0[w] && head_bank[w] == BankWidth'(b));
         if (table_clear_busy) begin
           bank_address_cr0[w][b] = clear_address;
         end else if (bank_read_cr0[w][b]) begin
@@ -231,8 +230,8 @@ module pac_ct_table
   end
 
   // CR1 STAGE
-  logic                                 valid_cr1;
-  pac_ct_op_t                           op_cr1;
+  logic                                       valid_cr1;
+  pac_ct_op_t                                 op_cr1;
   logic       [Ways-1:0][WriteQueueDepth-1:0] forward_select_cr1;
   logic       [Ways-1:0]                      forward_hit_cr1;
 

@@ -4,25 +4,25 @@ module pac_ct_table_checker
 #(
     parameter int ROWS_PER_WAY = RowsPerWayDefault
 ) (
-    input logic                                                                  clk,
-    input logic                                                                  rst_n,
-    input logic                                                                  table_clear_busy,
-    input logic                                                                  sched_table_op_valid_cr0,
-    input pac_ct_op_t                                                            sched_table_op_cr0,
-    input logic              [Ways-1:0][ QueueUsedWidth-1:0]                     table_sched_queue_used,
-    input pac_ct_row_write_t [Ways-1:0]                                          track_table_write_cc0,
-    input logic                                                                  table_track_op_valid_ct0,
-    input pac_ct_op_t                                                            table_track_op_ct0,
-    input pac_ct_row_t       [Ways-1:0]                                          table_track_rows_ct0,
-    input logic              [Ways-1:0]                                          push_cc0,
-    input logic              [Ways-1:0]                                          drain_cr0,
-    input logic              [Ways-1:0][    BanksPerWay-1:0]                     bank_read_cr0,
-    input logic              [Ways-1:0][    BanksPerWay-1:0]                     bank_write_cr0,
-    input logic              [Ways-1:0][    BanksPerWay-1:0][$clog2(ROWS_PER_WAY)-BankWidth-1:0] bank_address_cr0,
-    input pac_ct_row_t       [Ways-1:0]                                          bank_write_data_cr0,
-    input logic                                                                  valid_cr1,
-    input logic              [Ways-1:0]                                          forward_hit_cr1,
-    input pac_ct_row_t       [Ways-1:0]                                          forward_image_cr1
+    input logic clk,
+    input logic rst_n,
+    input logic table_clear_busy,
+    input logic sched_table_op_valid_cr0,
+    input pac_ct_op_t sched_table_op_cr0,
+    input logic [Ways-1:0][QueueUsedWidth-1:0] table_sched_queue_used,
+    input pac_ct_row_write_t [Ways-1:0] track_table_write_cc0,
+    input logic table_track_op_valid_ct0,
+    input pac_ct_op_t table_track_op_ct0,
+    input pac_ct_row_t [Ways-1:0] table_track_rows_ct0,
+    input logic [Ways-1:0] push_cc0,
+    input logic [Ways-1:0] drain_cr0,
+    input logic [Ways-1:0][BanksPerWay-1:0] bank_read_cr0,
+    input logic [Ways-1:0][BanksPerWay-1:0] bank_write_cr0,
+    input logic [Ways-1:0][BanksPerWay-1:0][$clog2(ROWS_PER_WAY)-BankWidth-1:0] bank_address_cr0,
+    input pac_ct_row_t [Ways-1:0] bank_write_data_cr0,
+    input logic valid_cr1,
+    input logic [Ways-1:0] forward_hit_cr1,
+    input pac_ct_row_t [Ways-1:0] forward_image_cr1
 );
 
   localparam int RowBits = $clog2(ROWS_PER_WAY);
@@ -84,8 +84,13 @@ module pac_ct_table_checker
 
   a_op_latency :
   assert property (table_track_op_valid_ct0 == history_valid[TableDepth-1])
-  else $error("op valid at CT0 is %0b, entered %0d cycles ago as %0b",
-              table_track_op_valid_ct0, TableDepth, history_valid[TableDepth-1]);
+  else
+    $error(
+        "op valid at CT0 is %0b, entered %0d cycles ago as %0b",
+        table_track_op_valid_ct0,
+        TableDepth,
+        history_valid[TableDepth-1]
+    );
 
   a_op_unchanged :
   assert property (table_track_op_valid_ct0 |-> table_track_op_ct0 == history_op[TableDepth-1])
@@ -104,25 +109,28 @@ module pac_ct_table_checker
 
     a_read_write :
     assert property ((bank_read_cr0[w] & bank_write_cr0[w]) == '0)
-    else $error("way %0d: banks %b read and written in one cycle", w,
-                bank_read_cr0[w] & bank_write_cr0[w]);
+    else
+      $error(
+          "way %0d: banks %b read and written in one cycle", w, bank_read_cr0[w] & bank_write_cr0[w]
+      );
 
     a_drain_one_bank :
-    assert property (!table_clear_busy |-> (bank_write_cr0[w] != '0) == drain_cr0[w]
-        && $onehot0(bank_write_cr0[w]))
+    assert property (!table_clear_busy |-> (bank_write_cr0[w] != '0) == drain_cr0[w] && $onehot0(
+        bank_write_cr0[w]
+    ))
     else $error("way %0d: banks %b written, drain %0b", w, bank_write_cr0[w], drain_cr0[w]);
 
     // SHADOW QUEUE
     // Row writes in push order. The registered copies give the queue as it
     // stands in the current cycle.
-    pac_ct_row_write_t                     shadow         [$];
-    int                                    shadow_size;
-    logic              [      RowBits-1:0] shadow_head_row;
-    pac_ct_row_t                           shadow_head_image;
-    logic                                  expected_hit_cr1;
-    pac_ct_row_t                           expected_image_cr1;
-    logic              [      RowBits-1:0] op_row_cr0;
-    logic              [    BankWidth-1:0] head_bank;
+    pac_ct_row_write_t                         shadow             [$];
+    int                                        shadow_size;
+    logic              [          RowBits-1:0] shadow_head_row;
+    pac_ct_row_t                               shadow_head_image;
+    logic                                      expected_hit_cr1;
+    pac_ct_row_t                               expected_image_cr1;
+    logic              [          RowBits-1:0] op_row_cr0;
+    logic              [        BankWidth-1:0] head_bank;
     logic              [RowBits-BankWidth-1:0] head_address;
 
     assign op_row_cr0   = sched_table_op_cr0.row[w][RowBits-1:0];
@@ -182,8 +190,10 @@ module pac_ct_table_checker
 
     a_queue_used :
     assert property (int'(table_sched_queue_used[w]) == shadow_size)
-    else $error("way %0d: queue used %0d, shadow holds %0d", w, table_sched_queue_used[w],
-                shadow_size);
+    else
+      $error(
+          "way %0d: queue used %0d, shadow holds %0d", w, table_sched_queue_used[w], shadow_size
+      );
 
     a_drain_order :
     assert property (drain_cr0[w] |-> bank_write_cr0[w][head_bank]
@@ -200,8 +210,10 @@ module pac_ct_table_checker
     // QUEUE FORWARDING
     a_forward_hit :
     assert property (valid_cr1 |-> forward_hit_cr1[w] == expected_hit_cr1)
-    else $error("way %0d: queue forward hit %0b, expected %0b", w, forward_hit_cr1[w],
-                expected_hit_cr1);
+    else
+      $error(
+          "way %0d: queue forward hit %0b, expected %0b", w, forward_hit_cr1[w], expected_hit_cr1
+      );
 
     a_forward_image :
     assert property (valid_cr1 && expected_hit_cr1 |-> forward_image_cr1[w] == expected_image_cr1)
@@ -211,7 +223,7 @@ module pac_ct_table_checker
     // Every row holds its last committed image, or the empty row after the
     // clear. The op at CT0 must carry the image after every commit up to the
     // cycle before, whichever way it got there.
-    pac_ct_row_t                    committed        [ROWS_PER_WAY];
+    pac_ct_row_t                    committed         [ROWS_PER_WAY];
     logic        [ROWS_PER_WAY-1:0] committed_valid;
     logic        [     RowBits-1:0] write_row;
     logic        [     RowBits-1:0] model_row_cm0;
@@ -245,8 +257,10 @@ module pac_ct_table_checker
 
     a_row_image :
     assert property (table_track_op_valid_ct0 |-> table_track_rows_ct0[w] == expected_rows_ct0)
-    else $error("way %0d: row %0d at CT0 is not its last committed image", w,
-                table_track_op_ct0.row[w]);
+    else
+      $error(
+          "way %0d: row %0d at CT0 is not its last committed image", w, table_track_op_ct0.row[w]
+      );
 
   end
 
