@@ -96,3 +96,34 @@ Commit outputs
 - ``track_aging_event_valid_cc0`` and ``track_aging_events_cc0`` carry up to nine events of one op, in order of index. A scan uses index 0 to 3 for the way-0 slots, 4 to 7 for way 1 and 8 for its stash entry.
 - The scheduler reserves event staging room at issue: nine entries for a ``SCAN``, one for a key with ``create`` set, an ``INSERT`` or a ``MOVE``, none for other ops.
 - ``track_aging_scan_done_cc0`` pulses with the row of every committed ``SCAN``, ``track_cuckoo_move_valid_cc0`` with the outcome of every ``MOVE``, ``track_regs_mailbox_done_cc0`` with the reply of every mailbox op, and ``track_regs_result_valid_cc0`` with the tenant and status of every key.
+
+Row table
+---------
+
+``pac_ct_table`` holds the two ways, each as four ``pac_ram_sp`` banks of ``ROWS_PER_WAY / 4`` rows (the bank is the low two row bits), and one write queue of 16 whole rows per way. Every legal size maps to macros: 1024 to 4096 rows per way use ``fakeram7_256x256``, 8192 and more use ``fakeram7_2048x39``. The queues are flops, since each op compares all 32 entries in one cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - CR0
+     - Reads the op's bank in each way, compares the way's queue with the op's row and picks the newest match, drains each queue head into a bank the op does not read
+   * - CR1
+     - Registers the bank read data, muxes the picked queue entry, takes the commit of this cycle if it writes the op's row
+   * - CR2
+     - Merges the commit of this cycle, the carried image and the RAM data, in that order
+   * - CM0
+     - Takes the commit of this cycle, then registers the op and both rows for CT0
+
+Notes:
+
+- Queue entries stay in their place from push to drain, so CR0 registers a one-hot pick and CR1 reads the entry by it. An entry that drains at the end of CR0 or CR1 is still read, which is what keeps a write that drains between an op's bank read and its merge from being lost.
+- The commit in the CR0 cycle is not compared on its own. It is pushed at the tail at the end of that cycle, so CR0 picks the tail when it writes the op's row, and CR1 reads it from the queue like any other entry.
+- The newest match is the highest matching entry below the tail, or the highest match at all when none lies below it (the queue has wrapped). This needs no rotate by the head pointer.
+- The bank read data is registered in CR1 and not later. A drain into the same bank in CR1 overwrites the macro's output register, which the macro model shows as X.
+- A queue head waits only while ops keep reading its bank. When the scheduler holds issue for queue room, the head drains in the next cycle.
+- The clear writes empty rows into all eight banks at one address per cycle and ends ``ROWS_PER_WAY / 4`` cycles after reset, 16 cycles inside the specification's bound. Nothing drains while it runs.
+- The queues hold 2 x 16 x ``RowWidth`` bits (16,768 in V4, 41,344 in V6), the largest flop array in the tracker.
+
+The bound checker keeps a shadow queue per way and a model of every row's last committed image. It checks queue order, occupancy, no push into a full queue, no read and write of one bank in one cycle, the drain rule, the queue pick against the newest shadow entry, each op leaving unchanged exactly ``TableDepth`` cycles after it entered with the rows as every commit up to the cycle before left them, and the clear bound.
