@@ -30,21 +30,17 @@ module pac_ct_cuckoo_checker
 
   default disable iff (!rst_n);
 
-  // Toeplitz hash of the specification, bit by bit. Word i of the secret sits in
-  // bits 32 i + 31 down to 32 i, so k[0] is bit 31.
+  // Toeplitz hash of the specification, bit by bit. The register block places
+  // word 0 of the secret in the top bits, so k[0] is the most significant bit.
   function automatic logic [HashWidth-1:0] toeplitz(input pac_ct_ckey_t ckey,
                                                     input logic [HashKeyWidth-1:0] secret);
-    logic [HashKeyWidth-1:0] k;
     logic [HashWidth-1:0] window;
     logic [HashWidth-1:0] hash;
-    for (int j = 0; j < HashKeyWidth; j++) begin
-      k[j] = secret[32*(j/32)+31-(j%32)];
-    end
     hash = '0;
     for (int i = 0; i < CkeyWidth; i++) begin
       if (ckey[CkeyWidth-1-i]) begin
         for (int b = 0; b < HashWidth; b++) begin
-          window[HashWidth-1-b] = k[i+b];
+          window[HashWidth-1-b] = secret[HashKeyWidth-1-i-b];
         end
         hash = hash ^ window;
       end
