@@ -127,3 +127,60 @@ Notes:
 - The queues hold 2 x 16 x ``RowWidth`` bits (16,768 in V4, 41,344 in V6), the largest flop array in the tracker.
 
 The bound checker keeps a shadow queue per way and a model of every row's last committed image. It checks queue order, occupancy, no push into a full queue, no read and write of one bank in one cycle, the drain rule, the queue pick against the newest shadow entry, each op leaving unchanged exactly ``TableDepth`` cycles after it entered with the rows as every commit up to the cycle before left them, and the clear bound.
+
+Op scheduler
+------------
+
+``pac_ct_sched`` is one cycle of logic and the CR0 register. Each source asks to issue when its op is valid, the clear is done and the op fits the room left at commit. A key issues unless a maintenance op takes the slot. The three maintenance sources (mailbox, ``MOVE``, ``SCAN``) share one ``pac_rr_arbiter``, and the winner issues when at least ``MAINT_GAP`` cycles have passed since the last maintenance issue or when no key could issue. Every maintenance issue restarts that count, also one in a slot no key wanted, so keys never see two maintenance ops closer than ``MAINT_GAP`` while they wait.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Room
+     - Count
+     - An op needs
+   * - Result queue
+     - ``track_sched_result_used``
+     - One entry for a key
+   * - Write queue of each way
+     - ``table_sched_queue_used[w]``
+     - One row for every op
+   * - Event staging
+     - ``aging_sched_staging_free``
+     - Nine for a ``SCAN``, one for a key with ``create``, an ``INSERT`` or a ``MOVE``
+
+Notes:
+
+- An op issued in t0 commits in t7, and the registered counts hold its commit from t8. We keep every issued op in a shift register of eight stages, with registered sums of ops, keys and reserved events, so an op stays reserved through t8. That is one cycle longer than the counts need, so a count that lags by a further register still never overflows. It costs no rate, since eight ops in flight leave half of each 16-entry queue.
+- While a ``SCAN`` is valid, every other op that reserves events must leave nine staging entries beyond its own. Without this, a stream of creates that each replace a dead connection takes every staging entry as it drains and the scan never fits. Ops that reserve no event are not held.
+- The scan bound holds as follows. Once the scan fits, the round robin lets at most two other maintenance ops ahead of it, and maintenance slots come at most ``MAINT_GAP`` cycles apart, so it issues within ``3 * MAINT_GAP`` cycles. It fits within about 20 cycles of becoming valid, because the reserved events land within eight cycles and the staging drains one entry per cycle. The bound therefore assumes that the event staging drains one entry per cycle and that a write queue drains when nothing issues.
+- ``sched_aging_flush_valid_cs0`` is combinational in the issue cycle. The ``FLUSH`` op itself carries the old epochs.
+- The ready outputs depend on the valids of all four sources, so no source may make its valid depend on its ready.
+
+The checker counts the ops in flight from the CR0 register over exactly ``IssueToCommit`` cycles and checks every issue against the rooms the counts need. It checks one op per cycle, that every source holds its valid and op until ready, the CR0 op with the tick and epochs of its issue cycle, the flush pulse, the maintenance share, that maintenance takes an open slot ahead of a key, that no slot is left idle when a source could issue, the round robin (a maintenance source that could issue throughout is passed over at most twice), and the scan bound of ``4 * MAINT_GAP + 32`` cycles, against the largest ``MAINT_GAP`` seen while the scan waits.
+
+Cuckoo engine
+-------------
+
+``pac_ct_cuckoo`` runs one walk at a time with at most one ``MOVE`` in flight. A walk starts by picking a tenant round robin (``pac_rr_arbiter`` over the tenants that hold an occupied stash entry), then takes that tenant's lowest occupied entry j and registers its key. Both ways of the key are hashed by two ``pac_ct_hash`` instances, and the ``MOVE`` is offered from registers. A new walk offers its first ``MOVE`` five cycles after the pick, and a walk that follows a victim offers the next one four cycles after the outcome, so a walk makes one move in at least 11 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - Next
+   * - ``MoveStale``
+     - Reread entry j in the next cycle. If it is occupied, a new walk of its key, otherwise a new pick
+   * - ``MovePlaced``
+     - ``cuckoo_regs_move_done``, then a new pick
+   * - ``MoveSwapped``
+     - ``cuckoo_regs_move_done``. Below ``MAX_WALK`` swaps, a ``MOVE`` of the victim from entry j toward the way it did not leave. At ``MAX_WALK``, ``cuckoo_regs_walk_limit`` and a new pick
+
+Notes:
+
+- The engine reads the stash flops a few cycles before its ``MOVE`` issues, and ops in flight can change the entry after that. This is safe because the ``MOVE`` carries the key it hashed and commits nothing when the entry no longer holds it.
+- The victim slot is a counter that advances with every issued ``MOVE``, across walks. The first ``MOVE`` of each walk takes the other way than the first ``MOVE`` of the walk before, so repeated walks of one entry do not keep evicting from one way.
+- The secret keys can be written only while every ``COUNT`` is 0, so they are stable while the stash holds a connection. A ``MOVE`` hashed under an old secret can still be waiting after its entry was deleted, and it commits as stale.
+- Moves need no tick or epochs of their own. The scheduler fills them at issue like any other op.
+
+The checker computes both rows of every offered ``MOVE`` with a bit-serial Toeplitz hash of the specification, wherever the secret has not changed since the hash was launched. It also checks one ``MOVE`` in flight at most, the handshake, that the outcome names the entry of the ``MOVE`` in flight, that after a swap below ``MAX_WALK`` the next ``MOVE`` takes the victim from the same entry toward the other way, that the walk limit pulses exactly at the ``MAX_WALK``-th swap, that picks go only to tenants with occupied entries and pass over none more than 15 times, and that no ``MOVE`` is offered more than four cycles after the stash last held an entry.
