@@ -114,24 +114,30 @@ module pac_ct_table_checker
           "way %0d: banks %b read and written in one cycle", w, bank_read_cr0[w] & bank_write_cr0[w]
       );
 
-    a_drain_one_bank :
-    assert property (!table_clear_busy |-> (bank_write_cr0[w] != '0) == drain_cr0[w] && $onehot0(
-        bank_write_cr0[w]
-    ))
+    a_drain_writes :
+    assert property (!table_clear_busy |-> (bank_write_cr0[w] != '0) == drain_cr0[w])
     else $error("way %0d: banks %b written, drain %0b", w, bank_write_cr0[w], drain_cr0[w]);
+
+    a_drain_one_bank :
+    assert property (!table_clear_busy |-> $onehot0(bank_write_cr0[w]))
+    else $error("way %0d: queue drains into banks %b", w, bank_write_cr0[w]);
 
     // SHADOW QUEUE
     // Row writes in push order. The registered copies give the queue as it
     // stands in the current cycle.
-    pac_ct_row_write_t                         shadow             [$];
-    int                                        shadow_size;
-    logic              [          RowBits-1:0] shadow_head_row;
-    pac_ct_row_t                               shadow_head_image;
-    logic                                      expected_hit_cr1;
-    pac_ct_row_t                               expected_image_cr1;
-    logic              [          RowBits-1:0] op_row_cr0;
-    logic              [        BankWidth-1:0] head_bank;
-    logic              [RowBits-BankWidth-1:0] head_address;
+    pac_ct_row_write_t shadow[$];
+    int unsigned shadow_seq[$];  // push number of each entry
+    int unsigned push_count;
+    int shadow_size;
+    logic [RowBits-1:0] shadow_head_row;
+    pac_ct_row_t shadow_head_image;
+    int unsigned shadow_head_seq;
+    logic expected_hit_cr1;
+    pac_ct_row_t expected_image_cr1;
+    int unsigned forward_seq_cr1;  // push number of the picked entry
+    logic [RowBits-1:0] op_row_cr0;
+    logic [BankWidth-1:0] head_bank;
+    logic [RowBits-BankWidth-1:0] head_address;
 
     assign op_row_cr0   = sched_table_op_cr0.row[w][RowBits-1:0];
     assign head_bank    = shadow_head_row[BankWidth-1:0];
@@ -142,40 +148,53 @@ module pac_ct_table_checker
     always @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         shadow.delete();
+        shadow_seq.delete();
+        push_count <= 0;
         shadow_size <= 0;
         shadow_head_row <= '0;
+        shadow_head_seq <= 0;
         expected_hit_cr1 <= 1'b0;
+        forward_seq_cr1 <= 0;
       end else begin
         logic        hit;
+        int unsigned seq;
         pac_ct_row_t image;
         hit   = 1'b0;
+        seq   = 0;
         image = '0;
         foreach (shadow[e]) begin
           if (shadow[e].row[RowBits-1:0] == op_row_cr0) begin
             hit   = 1'b1;
+            seq   = shadow_seq[e];
             image = shadow[e].image;
           end
         end
         if (track_table_write_cc0[w].valid
             && track_table_write_cc0[w].row[RowBits-1:0] == op_row_cr0) begin
           hit   = 1'b1;
+          seq   = push_count;
           image = track_table_write_cc0[w].image;
         end
         if (sched_table_op_valid_cr0) begin
-          expected_hit_cr1   <= hit;
-          expected_image_cr1 <= image;
+          expected_hit_cr1    <= hit;
+          expected_image_cr1  <= image;
+          forward_seq_cr1 <= seq;
         end
 
         if (drain_cr0[w] && shadow.size() != 0) begin
           void'(shadow.pop_front());
+          void'(shadow_seq.pop_front());
         end
         if (push_cc0[w]) begin
           shadow.push_back(track_table_write_cc0[w]);
+          shadow_seq.push_back(push_count);
+          push_count <= push_count + 1;
         end
         shadow_size <= shadow.size();
         if (shadow.size() != 0) begin
           shadow_head_row   <= shadow[0].row[RowBits-1:0];
           shadow_head_image <= shadow[0].image;
+          shadow_head_seq   <= shadow_seq[0];
         end
       end
     end
@@ -218,6 +237,26 @@ module pac_ct_table_checker
     a_forward_image :
     assert property (valid_cr1 && expected_hit_cr1 |-> forward_image_cr1[w] == expected_image_cr1)
     else $error("way %0d: forwarded image is not the newest queued write of the row", w);
+
+    // COVERAGE
+    // A forwarded entry that drains in CR1, before the op merges, a full
+    // queue, and a commit of the op's row in each stage.
+    c_forward_drained :
+    cover property (valid_cr1 && expected_hit_cr1 && drain_cr0[w] && shadow_size != 0
+        && shadow_head_seq == forward_seq_cr1);
+
+    c_queue_full :
+    cover property (int'(table_sched_queue_used[w]) == WriteQueueDepth);
+
+    c_commit_cr0 :
+    cover property (sched_table_op_valid_cr0 && push_cc0[w]
+        && track_table_write_cc0[w].row[RowBits-1:0] == op_row_cr0);
+
+    for (genvar stage = 0; stage < TableDepth - 1; stage++) begin : g_stage
+      c_commit :
+      cover property (history_valid[stage] && push_cc0[w]
+          && track_table_write_cc0[w].row[RowBits-1:0] == history_op[stage].row[w][RowBits-1:0]);
+    end
 
     // ROW MODEL
     // Every row holds its last committed image, or the empty row after the
