@@ -301,7 +301,7 @@ module pac_ct_track_decide
         status    = StatusHit;
         out_state = op_ct1.insert_state;
         out_reply = reply;
-        update    = 1'b1;
+        update    = (op_ct1.insert_state != matched.state) || (matched.stamp != op_ct1.tick);
       end else begin
         create           = 1'b1;
         fresh_originator = op_ct1.from_hi;
