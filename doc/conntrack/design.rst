@@ -184,3 +184,35 @@ Notes:
 - Moves need no tick or epochs of their own. The scheduler fills them at issue like any other op.
 
 The checker computes both rows of every offered ``MOVE`` with a bit-serial Toeplitz hash of the specification, wherever the secret has not changed since the hash was launched. It also checks one ``MOVE`` in flight at most, the handshake, that the outcome names the entry of the ``MOVE`` in flight, that after a swap below ``MAX_WALK`` the next ``MOVE`` takes the victim from the same entry toward the other way, that the walk limit pulses exactly at the ``MAX_WALK``-th swap, that picks go only to tenants with occupied entries and pass over none more than 15 times, and that no ``MOVE`` is offered more than four cycles after the stash last held an entry.
+
+Track and stash
+---------------
+
+``pac_ct_stash`` holds the 32 stash entries in flops with their charge counts and searches them for the op at CT0. ``pac_ct_track`` does the rest of the op's work in three stages: it precomputes every term at CT0, decides at CT1 from its view (the two row images and the stash after the commit of the op one ahead), and registers the commit at CC0. The decision is split over ``pac_ct_track_view`` (the view), ``pac_ct_track_decide`` (outcome, images, counts and events) and ``pac_ct_track_tcp`` (next state of every present state in both directions). ``pac_ct_age`` gives the expiry and flush state of one entry and is used 9 times in the track and 33 times in the stash. Results wait in ``pac_ct_result_queue``, 16 entries of flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - CT0
+     - Apply the commit of this cycle (the op two ahead) to the row images. Compare the op's key with the 8 slots, the 32 stash entries, the key of the op at CT1 and the victim of a ``MOVE`` at CT1. Expiry and flush state of every slot, stash entry and that victim, and of a fresh entry of the op at CT1 in each state. Next-state table and the tenant's limit
+   * - CT1
+     - Select the view from the commit of the op at CC0 and the CT0 terms. Decide, reserve the count, the stash entry and its charge
+   * - CC0
+     - Registered row images, stash write, counts, result, reply, move outcome, events and scan done
+
+Of the state that ops change, the op at CT1 reads only the CC0 registers of the op one ahead, the counts and the stash flops. Every commit carries a source for each entry it writes (``pac_ct_source_e``): kept as read, fresh (the op's own key, stamp and epoch), moved (a ``MOVE`` placing its stash entry in a slot, or its victim in the stash) or empty. The op one behind uses the source to pick a precomputed term for each entry, so no key is compared and no stamp is subtracted in the loop. A kept slot of a rewritten row needs no new term, because the op one behind read the same row image at CT0.
+
+Notes:
+
+- At CT1 the stash flops already hold what the op searched at CT0 (the stash writes the commit of the op two ahead at the end of CT0). The track therefore reads the flops at CT1 instead of a registered copy, and only the write of the op at CC0 is applied in the view.
+- The stash compares the write being committed beside its 32 stored entries, and each entry then takes the write's result where it is written. The search does not wait for the merge.
+- Counts are registered at the end of CT1, one cycle before the commit they belong to, so ``track_regs_count`` leads the table by one cycle. The stash charges follow the stash writes one op later, and the decision adds the charge change of the op at CC0.
+- Events sit at the index of the place they came from for every op kind. A create or move makes at most one event, at a slot index 0 to 7 or at 8 for the stash.
+- A create that reuses a dead stash entry keeps the entry's charge, because the cap applies only to new stash entries.
+- A key or ``INSERT`` that changes neither state nor stamp writes nothing.
+- A ``DELETE`` that removes a live connection replies with its last state and direction. A ``MOVE`` that finds its connection dead removes it and reports ``MovePlaced``.
+- The loop at CT1 runs from the CC0 registers through the view select, the free-slot and free-stash priority, the decision and the image select back to the CC0 registers, with the count compare and update beside it. The stash search fans the CT0 key out to 33 comparators of 300 bits in V6, beside 10 in the track, driven by the table's CT0 register. Neither unit has been through synthesis yet.
+
+The track checker recomputes the view at CT1 from the rows, the stash flops and the commit of the op ahead with whole-key compares and direct aging, and checks the precomputed match, expiry and flush terms against it. It also checks at most one entry per key in the view, that kept slots of a rewritten row equal what the op read, that each tenant's count changes by exactly the entries of that tenant the commit adds and removes, with no wrap, that a count rises only below the limit, that no tenant passes two charged stash entries with the change of the op ahead included, that a ``MOVE`` writes only its own key into the rows it carries, the result port handshake and that the result queue never overflows. The stash checker checks each charge against the entries charged to the tenant, the use against the occupied entries, at most one entry per key, and that the registered match equals a compare with the flops at CT1.
