@@ -4,3 +4,4 @@ rtl/conntrack/checkers/pac_ct_cuckoo_checker.sv
 rtl/conntrack/checkers/pac_ct_stash_checker.sv
 rtl/conntrack/checkers/pac_ct_track_checker.sv
 rtl/conntrack/checkers/pac_ct_table_checker.sv
+rtl/conntrack/checkers/pac_ct_ingress_checker.sv
