@@ -497,6 +497,8 @@ package pac_ct_tb_pkg;
     int            timeout_min   [StateCount];  // least value since reset
     logic   [31:0] hash_key      [2][11];
     int            limit         [TenantCount];
+    int            limit_prev    [TenantCount];
+    longint        limit_change  [TenantCount];
     logic   [31:0] mbox_tenant;
     logic   [31:0] mbox_ports;
     logic   [31:0] mbox_src      [4];
@@ -572,6 +574,8 @@ package pac_ct_tb_pkg;
       for (int w = 0; w < 2; w++) for (int i = 0; i < 11; i++) hash_key[w][i] = '0;
       for (int t = 0; t < TenantCount; t++) begin
         limit[t] = capacity;
+        limit_prev[t] = capacity;
+        limit_change[t] = -1000;
         epoch[t] = 1'b0;
         flush_pending[t] = 1'b0;
         flush_open[t] = 1'b0;
@@ -686,6 +690,16 @@ package pac_ct_tb_pkg;
       if (age_min < 0) age_min = 0;
       live_possible = (age_min % 65536) <= high;
       dead_possible = (age_max % 65536) > low || age_max >= 65536;
+    endfunction
+
+    // Limits an operation first seen at first_edge may see.
+    function void limits_for(int tenant, longint first_edge, output int low, output int high);
+      low = limit[tenant];
+      high = limit[tenant];
+      if (first_edge <= limit_change[tenant] + TickSlack) begin
+        if (limit_prev[tenant] < low) low = limit_prev[tenant];
+        if (limit_prev[tenant] > high) high = limit_prev[tenant];
+      end
     endfunction
 
     // COUNTS
@@ -870,22 +884,28 @@ package pac_ct_tb_pkg;
         opening = k.protocol == 6 ? StSynSent : StUnreplied;
         if (!k.create) list.push_back('{StatusMiss, StNone, 0, ActNone});
         else if (!opens) list.push_back('{StatusInvalid, StNone, 0, ActNone});
-        else if (has) begin
-          // reuse in place, or the scanner took the dead entry first
-          list.push_back('{StatusNew, opening, 0, ActCreate});
-          if (count[tenant] - 1 >= limit[tenant]) list.push_back('{StatusLimit, StNone, 0, ActGone});
-          else if (full_possible(c, c, 1'b1)) list.push_back('{StatusFull, StNone, 0, ActGone});
-        end else begin
-          int high;
-          int low;
-          high = count[tenant];
-          low = high;
-          if (high >= limit[tenant]) low = high - dead_possible_count(tenant, th);
-          if (low < limit[tenant]) begin
+        else begin
+          int limit_low;
+          int limit_high;
+          limits_for(tenant, first_edge, limit_low, limit_high);
+          if (has) begin
+            // reuse in place, or the scanner took the dead entry first
             list.push_back('{StatusNew, opening, 0, ActCreate});
-            if (full_possible(c, c, 1'b0)) list.push_back('{StatusFull, StNone, 0, ActNone});
+            if (count[tenant] - 1 >= limit_low) list.push_back('{StatusLimit, StNone, 0, ActGone});
+            if (count[tenant] - 1 < limit_high && full_possible(c, c, 1'b1))
+              list.push_back('{StatusFull, StNone, 0, ActGone});
+          end else begin
+            int high;
+            int low;
+            high = count[tenant];
+            low = high;
+            if (high >= limit_low) low = high - dead_possible_count(tenant, th);
+            if (low < limit_high) begin
+              list.push_back('{StatusNew, opening, 0, ActCreate});
+              if (full_possible(c, c, 1'b0)) list.push_back('{StatusFull, StNone, 0, ActNone});
+            end
+            if (high >= limit_low) list.push_back('{StatusLimit, StNone, 0, ActNone});
           end
-          if (high >= limit[tenant]) list.push_back('{StatusLimit, StNone, 0, ActNone});
         end
       end
     endfunction
@@ -1346,7 +1366,11 @@ package pac_ct_tb_pkg;
       end
       if (addr >= RegHashKey0 && addr < RegHashKey0 + 4 * HashWords) hash_key[0][(addr-RegHashKey0)/4] = data;
       if (addr >= RegHashKey1 && addr < RegHashKey1 + 4 * HashWords) hash_key[1][(addr-RegHashKey1)/4] = data;
-      if (addr >= RegLimit && addr < RegLimit + 4 * TenantCount) limit[(addr-RegLimit)/4] = int'(data[16:0]);
+      if (addr >= RegLimit && addr < RegLimit + 4 * TenantCount) begin
+        limit_prev[(addr-RegLimit)/4] = limit[(addr-RegLimit)/4];
+        limit_change[(addr-RegLimit)/4] = edge_number;
+        limit[(addr-RegLimit)/4] = int'(data[16:0]);
+      end
       if (addr >= RegMboxSrcAddr && addr < RegMboxSrcAddr + 4 * AddrWords) mbox_src[(addr-RegMboxSrcAddr)/4] = data;
       if (addr >= RegMboxDstAddr && addr < RegMboxDstAddr + 4 * AddrWords) mbox_dst[(addr-RegMboxDstAddr)/4] = data;
     endfunction

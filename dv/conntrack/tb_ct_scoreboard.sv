@@ -53,6 +53,7 @@ module tb_ct_scoreboard
   longint      last_result_edge = -1;
   longint      last_event_edge = -1;
   longint      key_ready_violations = 0;
+  longint      first_full_entries = -1;  // connections in the model at the first FULL
 
   // results by tag for directed checks
   logic [31:0] seen_result[int];
@@ -84,6 +85,7 @@ module tb_ct_scoreboard
     model.reset();
     enable_known = 1'b0;
     since_release = 0;
+    first_full_entries = -1;
   end
 
   // Steps the model through the operations it can now order: an event once every key taken before its
@@ -101,6 +103,7 @@ module tb_ct_scoreboard
         answered--;
         tag = f.key.tag & 'hFFFF;
         void'(model.key_result(f.key, f.hs, f.rv, f.result, $sformatf("result %0d", results)));
+        if (int'(f.result[7:5]) == StatusFull && first_full_entries < 0) first_full_entries = model.entries.size();
         if (expect_word.exists(tag)) begin
           ct_check(int'(f.result[7:5]) == expect_word[tag] >> 8 && int'(f.result[3:0]) == (expect_word[tag] & 'hFF),
                    $sformatf("tag %0d: expected %s %s by the specification's own example, seen %s", tag,

@@ -1,3 +1,278 @@
+// IDLE LATENCY
+task automatic test_latency();
+  ct_conn_t c;
+  longint worst;
+  int tags[$];
+  start();
+  for (int i = 0; i < 200; i++) begin
+    ct_key_t k;
+    if (i % 4 == 0) c = random_conn(random_below(16), random_below(3) ? 6 : 17);
+    k = guided_key(c);
+    tags.push_back(send(k));
+    drain(1000);
+    repeat (10 + random_below(20)) @(posedge clk);
+  end
+  worst = 0;
+  foreach (tags[i]) begin
+    longint latency;
+    latency = u_board.seen_rv[tags[i]] - u_board.seen_hs[tags[i]];
+    if (latency > worst) worst = latency;
+  end
+  figure("idle_latency_max_cycles", worst);
+  ct_check(worst <= 20, $sformatf("idle latency up to %0d cycles, the specification's limit is 20", worst));
+endtask
+
+// ONE FLOW AT FULL RATE
+task automatic test_one_flow();
+  ct_conn_t c;
+  int first;
+  int last;
+  int keys;
+  real rate;
+  keys = 4000;
+  start();
+  c = random_conn(5, 6);
+  void'(send(conn_key(c, 0, FlagSyn, 1'b1)));
+  void'(send(conn_key(c, 1, FlagSyn | FlagAck, 1'b0)));
+  void'(send(conn_key(c, 0, FlagAck, 1'b0)));
+  drain();
+  u_keys.hold = 1'b1;
+  first = next_tag;
+  for (int i = 0; i < keys; i++) last = send(conn_key(c, random_below(2), FlagAck, 1'b0));
+  u_keys.hold = 1'b0;
+  drain();
+  rate = real'(keys) / real'(u_board.seen_hs[last] - u_board.seen_hs[first] + 1);
+  figure("one_flow_keys_per_cycle", rate);
+  ct_check(rate >= 0.90, $sformatf("one flow at %0.3f keys per cycle, the specification's target is 0.90", rate));
+endtask
+
+// LOADED TABLE
+// The table 85% full, keys offered every cycle: 5% open new connections, 5% reset old ones, the rest are
+// packets of established connections in both directions. Closed connections age out in a tick.
+task automatic test_loaded_traffic();
+  ct_conn_t live[$];
+  int target;
+  longint start_cycle;
+  longint start_results;
+  longint full_before;
+  real rate;
+  real load;
+  target = (u_board.model.capacity * 85) / 100;
+  start(1'b0, 16);
+  reg_write(RegTimeout + 4 * StClose, 1);
+
+  // fill
+  while (live.size() < target) begin
+    ct_conn_t c;
+    c = random_conn(random_below(16), 6);
+    void'(send(conn_key(c, 0, FlagSyn, 1'b1)));
+    void'(send(conn_key(c, 1, FlagSyn | FlagAck, 1'b0)));
+    void'(send(conn_key(c, 0, FlagAck, 1'b0)));
+    live.push_back(c);
+    while (u_keys.waiting() > 64) @(posedge clk);
+  end
+  drain();
+  for (int i = live.size() - 1; i >= 0; i--) if (model_state(live[i]) != StEstablished) live.delete(i);
+  load = real'(u_board.model.total_entries()) / real'(u_board.model.capacity);
+  figure("loaded_fill_load", load);
+  full_before = 0;
+  for (int t = 0; t < TenantCount; t++) full_before += u_board.model.status_count[StatusFull][t];
+
+  // 100,000 cycles with keys always waiting
+  start_cycle = cycle;
+  start_results = u_board.results;
+  fork
+    begin
+      while (cycle - start_cycle < 100000) begin
+        int pick;
+        int what;
+        what = random_below(100);
+        pick = random_below(live.size());
+        if (what < 5) begin
+          ct_conn_t c;
+          c = random_conn(random_below(16), 6);
+          void'(send(conn_key(c, 0, FlagSyn, 1'b1)));
+          live.push_back(c);
+        end else if (what < 10 && live.size() > 0) begin
+          void'(send(conn_key(live[pick], random_below(2), FlagRst, 1'b0)));
+          live.delete(pick);
+        end else if (live.size() > 0) begin
+          void'(send(conn_key(live[pick], random_below(2), FlagAck, 1'b0)));
+        end
+        while (u_keys.waiting() > 32) @(posedge clk);
+      end
+    end
+  join
+  rate = real'(u_board.results - start_results) / real'(cycle - start_cycle);
+  drain();
+  load = real'(u_board.model.total_entries()) / real'(u_board.model.capacity);
+  figure("loaded_keys_per_cycle", rate);
+  figure("loaded_end_load", load);
+  begin
+    longint fulls;
+    fulls = 0;
+    for (int t = 0; t < TenantCount; t++) fulls += u_board.model.status_count[StatusFull][t];
+    figure("loaded_full_results", fulls - full_before);
+  end
+  ct_check(rate >= 0.70, $sformatf("%0.3f keys per cycle with the table 85%% full, the specification's target is 0.70",
+                                  rate));
+endtask
+
+// LOAD AT THE FIRST FULL
+task automatic test_first_full();
+  longint fulls;
+  real load;
+  int pushed;
+  start();
+  fulls = 0;
+  pushed = 0;
+  while (fulls == 0 && pushed < u_board.model.capacity + 1000) begin
+    void'(send(conn_key(random_conn(random_below(16), random_below(4) ? 6 : 17), 0, FlagSyn, 1'b1)));
+    pushed++;
+    while (u_keys.waiting() > 48) @(posedge clk);
+    if (u_board.first_full_entries >= 0) fulls = 1;
+  end
+  drain();
+  ct_check(u_board.first_full_entries >= 0, $sformatf("no FULL after %0d creates", pushed));
+  load = real'(u_board.first_full_entries) / real'(u_board.model.capacity);
+  figure("first_full_load", load);
+  figure("first_full_stash_entries", u_board.first_full_entries);
+  ct_check(load >= 0.95, $sformatf("load %0.4f at the first FULL, the specification's target is 0.95", load));
+endtask
+
+// TENANT ISOLATION
+// Tenant 0 creates at full rate far past its limit and its stash charge; the others create slowly below theirs.
+task automatic test_isolation();
+  int victim_bad;
+  int victim_creates;
+  int aggressor_limit;
+  int victim_limit;
+  real load;
+  real max_load;
+  aggressor_limit = u_board.model.capacity / 4;
+  victim_limit = (u_board.model.capacity * 6 / 10) / 15;
+  start();
+  reg_write(RegLimit, aggressor_limit);
+  for (int t = 1; t < TenantCount; t++) reg_write(RegLimit + 4 * t, victim_limit + 10);
+  victim_creates = 0;
+  max_load = 0.0;
+  while (victim_creates < 15 * victim_limit) begin
+    if (random_below(5) != 0) void'(send(conn_key(random_conn(0, 6), 0, FlagSyn, 1'b1)));
+    else begin
+      int t;
+      t = 1 + victim_creates % 15;
+      void'(send(conn_key(random_conn(t, random_below(2) ? 6 : 17), 0, FlagSyn, 1'b1)));
+      victim_creates++;
+    end
+    while (u_keys.waiting() > 48) @(posedge clk);
+    load = real'(u_board.model.total_entries()) / real'(u_board.model.capacity);
+    if (load > max_load) max_load = load;
+  end
+  drain();
+  victim_bad = 0;
+  for (int t = 1; t < TenantCount; t++)
+    victim_bad += u_board.model.status_count[StatusFull][t] + u_board.model.status_count[StatusLimit][t];
+  figure("isolation_max_load", max_load);
+  figure("isolation_victim_full_or_limit", victim_bad);
+  figure("isolation_aggressor_limit", u_board.model.status_count[StatusLimit][0]);
+  figure("isolation_aggressor_full", u_board.model.status_count[StatusFull][0]);
+  ct_check(max_load < 0.95, $sformatf("the test reached load %0.3f, its own bound is 0.95", max_load));
+  ct_check(u_board.model.status_count[StatusLimit][0] > 0, "the aggressor never reached its limit");
+  ct_check(victim_bad == 0, $sformatf("%0d FULL or LIMIT results for tenants below their limits at load under 0.95",
+                                      victim_bad));
+endtask
+
+// AGING
+// One tick every 4 cycles with short timeouts. Idle connections are probed around their expiry; every
+// removal is checked against the timeout and the one-pass bound.
+task automatic test_aging();
+  ct_conn_t conns[$];
+  longint pass_bound;
+  logic [31:0] passes_before;
+  logic [31:0] passes_after;
+  longint pass_start;
+  int tick_cycles;
+  tick_cycles = (ROWS_PER_WAY * 64 + 16383) / 16384;
+  if (tick_cycles < 4) tick_cycles = 4;
+  pass_bound = longint'(ROWS_PER_WAY) * (16 + 4 * 4 + 32);
+  start(1'b0, tick_cycles);
+  for (int s = 0; s < StateCount; s++) reg_write(RegTimeout + 4 * s, 20 + random_below(40));
+  reg_write(RegTimeout + 4 * StClose, 0);
+
+  // connections in every state, created over time
+  for (int round = 0; round < 12; round++) begin
+    for (int i = 0; i < 30; i++) begin
+      ct_conn_t c;
+      c = random_conn(random_below(16), random_below(3) ? 6 : 17);
+      conns.push_back(c);
+      void'(send(conn_key(c, 0, FlagSyn, 1'b1)));
+      repeat (random_below(5)) void'(send(guided_key(c)));
+    end
+    drain();
+    // refresh some and probe others, across their expiry
+    repeat (40) begin
+      repeat (random_below(4 * tick_cycles)) @(posedge clk);
+      for (int j = 0; j < 8; j++) begin
+        ct_conn_t c;
+        ct_key_t k;
+        c = conns[random_below(conns.size())];
+        k = guided_key(c);
+        if (random_below(2)) k.create = 1'b0;
+        void'(send(k));
+      end
+    end
+    drain();
+  end
+
+  // everything idles out within one pass after its timeout
+  reg_value(RegScanPasses, passes_before);
+  pass_start = cycle;
+  repeat (60 * tick_cycles) @(posedge clk);
+  do begin
+    repeat (1000) @(posedge clk);
+    reg_value(RegScanPasses, passes_after);
+  end while (passes_after - passes_before < 3 && cycle - pass_start < 4 * pass_bound);
+  ct_check(passes_after - passes_before >= 2, $sformatf("%0d scan passes in %0d cycles", passes_after - passes_before,
+                                                        cycle - pass_start));
+  settle_events();
+  figure("aging_cycles_per_pass", real'(cycle - pass_start) / real'(passes_after - passes_before));
+  figure("aging_removal_latency_max", u_board.model.removal_latency_max);
+  figure("aging_removals", u_board.model.removals_seen);
+  ct_check(u_board.model.removal_latency_count > 0, "no removal latency was measured");
+  ct_check(u_board.model.removal_latency_max <= pass_bound + 64, $sformatf(
+           "a dead connection waited %0d cycles for its removal, one pass is at most %0d",
+           u_board.model.removal_latency_max, pass_bound));
+  ct_check(u_board.model.total_entries() == 0, $sformatf("%0d expired connections were never removed",
+                                                         u_board.model.total_entries()));
+endtask
+
 task automatic run_target_test(string name, output bit found);
-  found = 1'b0;
+  found = 1'b1;
+  case (name)
+    "latency": begin
+      watchdog(200000);
+      test_latency();
+    end
+    "one_flow": begin
+      watchdog(100000);
+      test_one_flow();
+    end
+    "loaded_traffic": begin
+      watchdog(400000);
+      test_loaded_traffic();
+    end
+    "first_full": begin
+      watchdog(2000000);
+      test_first_full();
+    end
+    "isolation": begin
+      watchdog(600000);
+      test_isolation();
+    end
+    "aging": begin
+      watchdog(1500000);
+      test_aging();
+    end
+    default: found = 1'b0;
+  endcase
 endtask

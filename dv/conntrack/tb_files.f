@@ -8,3 +8,4 @@ dv/conntrack/tb_ct_stream_sink.sv
 dv/conntrack/tb_ct_axil_master.sv
 dv/conntrack/tb_ct_scoreboard.sv
 dv/conntrack/tb_ct_top.sv
+dv/conntrack/tb_ct_top_full.sv
