@@ -151,7 +151,8 @@ Op scheduler
 
 Notes:
 
-- An op issued in t0 commits in t7, and the registered counts hold its commit from t8. We keep every issued op in a shift register of eight stages, with registered sums of ops, keys and reserved events, so an op stays reserved through t8. That is one cycle longer than the counts need, so a count that lags by a further register still never overflows. It costs no rate, since eight ops in flight leave half of each 16-entry queue.
+- An op issued in t0 commits in t7, and the counts hold its commit from t8. We register the three counts once more, so that their adders stay out of the issue path, and our copies hold the commit from t9. Every issued op sits in a shift register of nine stages with registered sums of ops, keys and reserved events, so it stays reserved through t9. That is one cycle longer than the copies need, so a count that lags by a further register still never overflows. It costs little rate, since nine ops in flight leave seven entries of each 16-entry queue.
+- The staging spare (free entries less the reserved events) can be negative for a cycle or two, because each op stays reserved after its events land. Ops that reserve no event still issue then.
 - While a ``SCAN`` is valid, every other op that reserves events must leave nine staging entries beyond its own. Without this, a stream of creates that each replace a dead connection takes every staging entry as it drains and the scan never fits. Ops that reserve no event are not held.
 - The scan bound holds as follows. Once the scan fits, the round robin lets at most two other maintenance ops ahead of it, and maintenance slots come at most ``MAINT_GAP`` cycles apart, so it issues within ``3 * MAINT_GAP`` cycles. It fits within about 20 cycles of becoming valid, because the reserved events land within eight cycles and the staging drains one entry per cycle. The bound therefore assumes that the event staging drains one entry per cycle and that a write queue drains when nothing issues.
 - ``sched_aging_flush_valid_cs0`` is combinational in the issue cycle. The ``FLUSH`` op itself carries the old epochs.

@@ -30,18 +30,27 @@ module pac_ct_sched
 );
 
   // An op issued in t0 commits in t0 + 7 and the occupancy counts hold it from
-  // t0 + 8. We keep it in the in-flight sums through t0 + 8 as well, one cycle
-  // longer than needed, so a count that lags by one more register cannot overflow.
-  localparam int ReserveCycles = IssueToCommit + 1;
+  // t0 + 8. We register the counts once more to keep their adders out of the
+  // issue path, so the copies hold the commit from t0 + 9. Each op stays in the
+  // in-flight sums through t0 + 9, one cycle longer than the copies need, so a
+  // count that lags by one more register still cannot overflow.
+  localparam int ReserveCycles = IssueToCommit + 2;
   localparam int ReserveWidth = $clog2(ReserveCycles + 1);
   localparam int EventCountWidth = $clog2(EventsPerOp + 1);
   localparam int EventSumWidth = $clog2(ReserveCycles * EventsPerOp + 1);
   localparam int RoomWidth = EventSumWidth + 2;
-  localparam int Maintenance = 3;
-  localparam int MaintMailbox = 0;
-  localparam int MaintMove = 1;
-  localparam int MaintScan = 2;
+  localparam int Sources = 4;
+  localparam int SourceKey = 0;
+  localparam int SourceMailbox = 1;
+  localparam int SourceMove = 2;
+  localparam int SourceScan = 3;
+  localparam int Maintenance = 3;  // sources 1 to 3
+  localparam int OpWidth = $bits(pac_ct_op_t);
+  localparam logic signed [RoomWidth-1:0] SpareOne = RoomWidth'(1);
+  localparam logic signed [RoomWidth-1:0] SpareScan = RoomWidth'(EventsPerOp);
+  localparam logic signed [RoomWidth-1:0] SpareOneAndScan = RoomWidth'(EventsPerOp + 1);
 
+  // Only 0, 1 and EventsPerOp occur.
   function automatic logic [EventCountWidth-1:0] op_events(input pac_ct_op_e kind,
                                                            input logic create);
     case (kind)
@@ -52,6 +61,27 @@ module pac_ct_sched
     endcase
   endfunction
 
+  // SOURCES
+  logic       [Sources-1:0]                      source_valid;
+  pac_ct_op_t [Sources-1:0]                      source_op;
+  logic       [Sources-1:0][EventCountWidth-1:0] source_events;
+
+  assign source_valid = {
+    aging_sched_scan_valid,
+    cuckoo_sched_move_valid,
+    ingress_sched_mailbox_valid,
+    ingress_sched_key_valid
+  };
+  assign source_op = {
+    aging_sched_scan_op, cuckoo_sched_move_op, ingress_sched_mailbox_op, ingress_sched_key_op
+  };
+
+  always_comb begin
+    for (int s = 0; s < Sources; s++) begin
+      source_events[s] = op_events(source_op[s].kind, source_op[s].create);
+    end
+  end
+
   // OPS IN FLIGHT
   typedef struct packed {
     logic                       op;
@@ -60,22 +90,39 @@ module pac_ct_sched
   } pac_ct_flight_t;
 
   pac_ct_flight_t [ReserveCycles-1:0] flight_q;  // [0] issued one cycle ago
-  logic           [ ReserveWidth-1:0] flight_ops_q;
-  logic           [ ReserveWidth-1:0] flight_keys_q;
-  logic           [EventSumWidth-1:0] flight_events_q;
+  logic [ReserveWidth-1:0] flight_ops_q;
+  logic [ReserveWidth-1:0] flight_keys_q;
+  logic [EventSumWidth-1:0] flight_events_q;
+
+  // COUNT COPIES
+  logic [Ways-1:0][QueueUsedWidth-1:0] queue_used_q;
+  logic [ResultUsedWidth-1:0] result_used_q;
+  logic [StagingFreeWidth-1:0] staging_free_q;  // 0 after reset, so nothing reserves events at once
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_used_q   <= '0;
+      result_used_q  <= '0;
+      staging_free_q <= '0;
+    end else begin
+      queue_used_q   <= table_sched_queue_used;
+      result_used_q  <= track_sched_result_used;
+      staging_free_q <= aging_sched_staging_free;
+    end
+  end
 
   // ROOM
-  logic                               result_room;
-  logic                               write_room;
+  logic result_room;
+  logic write_room;
 
-  assign result_room = RoomWidth'(track_sched_result_used) + RoomWidth'(flight_keys_q) <
+  assign result_room = RoomWidth'(result_used_q) + RoomWidth'(flight_keys_q) <
       RoomWidth'(ResultQueueDepth);
 
   always_comb begin
     write_room = 1'b1;
     for (int w = 0; w < Ways; w++) begin
-      if (RoomWidth'(table_sched_queue_used[w]) + RoomWidth'(flight_ops_q) >=
-          RoomWidth'(WriteQueueDepth)) begin
+      if (RoomWidth'(queue_used_q[w]) + RoomWidth'(flight_ops_q) >= RoomWidth'(WriteQueueDepth))
+      begin
         write_room = 1'b0;
       end
     end
@@ -85,58 +132,39 @@ module pac_ct_sched
   // While a scan waits, every other op that reserves events leaves room for the
   // scan's nine as well. Without it a stream of creates that replace dead
   // connections takes each staging entry as it frees and the scan never fits.
-  logic [EventCountWidth-1:0] key_events;
-  logic [EventCountWidth-1:0] mailbox_events;
-  logic [EventCountWidth-1:0] move_events;
-  logic [EventCountWidth-1:0] scan_events;
+  logic signed [RoomWidth-1:0] staging_spare;  // free beyond the reservations
+  logic                        spare_one;
+  logic                        spare_scan;
+  logic                        spare_one_and_scan;
+  logic        [  Sources-1:0] staging_room;
 
-  assign key_events = op_events(ingress_sched_key_op.kind, ingress_sched_key_op.create);
-  assign mailbox_events = op_events(ingress_sched_mailbox_op.kind, ingress_sched_mailbox_op.create);
-  assign move_events = op_events(cuckoo_sched_move_op.kind, cuckoo_sched_move_op.create);
-  assign scan_events = op_events(aging_sched_scan_op.kind, aging_sched_scan_op.create);
+  assign staging_spare = signed'(RoomWidth'(staging_free_q)) - signed'(RoomWidth'(flight_events_q));
+  assign spare_one = staging_spare >= SpareOne;
+  assign spare_scan = staging_spare >= SpareScan;
+  assign spare_one_and_scan = staging_spare >= SpareOneAndScan;
 
-  function automatic logic staging_fits(
-      input logic [EventCountWidth-1:0] events, input logic scan_waits,
-      input logic [EventSumWidth-1:0] reserved, input logic [StagingFreeWidth-1:0] free);
-    logic [RoomWidth-1:0] need;
-    need = RoomWidth'(reserved) + RoomWidth'(events);
-    if (scan_waits && events != '0) begin
-      need = need + RoomWidth'(EventsPerOp);
+  always_comb begin
+    for (int s = 0; s < Sources; s++) begin
+      if (source_events[s] == '0) begin
+        staging_room[s] = 1'b1;
+      end else if (source_events[s] == EventCountWidth'(1)) begin
+        staging_room[s] = (aging_sched_scan_valid && s != SourceScan) ? spare_one_and_scan :
+            spare_one;
+      end else begin
+        staging_room[s] = spare_scan;
+      end
     end
-    return need <= RoomWidth'(free);
-  endfunction
-
-  logic key_staging_room;
-  logic mailbox_staging_room;
-  logic move_staging_room;
-  logic scan_staging_room;
-
-  assign key_staging_room = staging_fits(
-      key_events, aging_sched_scan_valid, flight_events_q, aging_sched_staging_free
-  );
-  assign mailbox_staging_room = staging_fits(
-      mailbox_events, aging_sched_scan_valid, flight_events_q, aging_sched_staging_free
-  );
-  assign move_staging_room = staging_fits(
-      move_events, aging_sched_scan_valid, flight_events_q, aging_sched_staging_free
-  );
-  assign scan_staging_room = staging_fits(
-      scan_events, 1'b0, flight_events_q, aging_sched_staging_free
-  );
+  end
 
   // REQUESTS
-  logic                   key_request;
-  logic [Maintenance-1:0] maint_request;
+  logic [Sources-1:0] request;
 
-  assign key_request = ingress_sched_key_valid && !table_clear_busy && result_room && write_room &&
-      key_staging_room;
-
-  assign maint_request[MaintMailbox] = ingress_sched_mailbox_valid && !table_clear_busy &&
-      write_room && mailbox_staging_room;
-  assign maint_request[MaintMove] = cuckoo_sched_move_valid && !table_clear_busy && write_room &&
-      move_staging_room;
-  assign maint_request[MaintScan] = aging_sched_scan_valid && !table_clear_busy && write_room &&
-      scan_staging_room;
+  always_comb begin
+    for (int s = 0; s < Sources; s++) begin
+      request[s] = source_valid[s] && !table_clear_busy && write_room && staging_room[s];
+    end
+    request[SourceKey] = request[SourceKey] && result_room;
+  end
 
   // MAINTENANCE SHARE
   logic [MaintGapWidth-1:0] maint_idle_q;  // cycles since the last maintenance issue, saturating
@@ -145,63 +173,62 @@ module pac_ct_sched
   assign share_open = maint_idle_q >= regs_maint_gap;
 
   // ARBITRATION
+  // Some op issues whenever any source may, and only the choice between the key
+  // and the maintenance winner waits for the share.
   logic [Maintenance-1:0] maint_grant;
   logic                   maint_grant_valid;
   logic                   maint_issue;
-  logic                   key_issue;
   logic                   issue;
+  logic [    Sources-1:0] issue_onehot;
 
   pac_rr_arbiter #(
       .N(Maintenance)
   ) u_maint_arbiter (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (maint_request),
+      .request    (request[Sources-1:SourceMailbox]),
       .advance    (maint_issue),
       .grant      (maint_grant),
       .grant_valid(maint_grant_valid)
   );
 
-  assign maint_issue = maint_grant_valid && (share_open || !key_request);
-  assign key_issue   = key_request && !maint_issue;
-  assign issue       = maint_issue || key_issue;
+  assign maint_issue = maint_grant_valid && (share_open || !request[SourceKey]);
+  assign issue = maint_grant_valid || request[SourceKey];
+  assign issue_onehot = maint_issue ? {maint_grant, 1'b0} : {{Maintenance{1'b0}}, request[SourceKey]};
 
-  logic mailbox_issue;
-  logic move_issue;
-  logic scan_issue;
-
-  assign mailbox_issue                = maint_issue && maint_grant[MaintMailbox];
-  assign move_issue                   = maint_issue && maint_grant[MaintMove];
-  assign scan_issue                   = maint_issue && maint_grant[MaintScan];
-
-  assign sched_ingress_key_ready      = key_issue;
-  assign sched_ingress_mailbox_ready  = mailbox_issue;
-  assign sched_cuckoo_move_ready      = move_issue;
-  assign sched_aging_scan_ready       = scan_issue;
+  assign sched_ingress_key_ready = issue_onehot[SourceKey];
+  assign sched_ingress_mailbox_ready = issue_onehot[SourceMailbox];
+  assign sched_cuckoo_move_ready = issue_onehot[SourceMove];
+  assign sched_aging_scan_ready = issue_onehot[SourceScan];
 
   // FLUSH
-  assign sched_aging_flush_valid_cs0  = mailbox_issue && ingress_sched_mailbox_op.kind == OpFlush;
+  assign sched_aging_flush_valid_cs0 = issue_onehot[SourceMailbox] &&
+      ingress_sched_mailbox_op.kind == OpFlush;
   assign sched_aging_flush_tenant_cs0 = ingress_sched_mailbox_op.ckey.tenant;
 
   // OP SELECT
-  localparam int OpWidth = $bits(pac_ct_op_t);
-
+  // The maintenance op is muxed by the arbiter's grant, ahead of the share.
+  pac_ct_op_t                       maint_op;
+  logic       [EventCountWidth-1:0] maint_events;
   pac_ct_op_t                       op_cs0;
   logic       [EventCountWidth-1:0] events_cs0;
 
   always_comb begin
-    op_cs0 = pac_ct_op_t'(({OpWidth{key_issue}} & ingress_sched_key_op) |
-                          ({OpWidth{mailbox_issue}} & ingress_sched_mailbox_op) |
-                          ({OpWidth{move_issue}} & cuckoo_sched_move_op) |
-                          ({OpWidth{scan_issue}} & aging_sched_scan_op));
+    maint_op = '0;
+    maint_events = '0;
+    for (int m = 0; m < Maintenance; m++) begin
+      maint_op = pac_ct_op_t'(maint_op | ({OpWidth{maint_grant[m]}} & source_op[m+1]));
+      maint_events = maint_events | ({EventCountWidth{maint_grant[m]}} & source_events[m+1]);
+    end
+  end
+
+  always_comb begin
+    op_cs0 = maint_issue ? maint_op : source_op[SourceKey];
     op_cs0.tick = aging_sched_tick;
     op_cs0.epochs = aging_sched_epochs;
   end
 
-  assign events_cs0 = ({EventCountWidth{key_issue}} & key_events) |
-      ({EventCountWidth{mailbox_issue}} & mailbox_events) |
-      ({EventCountWidth{move_issue}} & move_events) |
-      ({EventCountWidth{scan_issue}} & scan_events);
+  assign events_cs0 = maint_issue ? maint_events : source_events[SourceKey];
 
   // CR0 REGISTER
   logic       op_valid_q;
@@ -240,8 +267,8 @@ module pac_ct_sched
   pac_ct_flight_t flight_old;
 
   assign flight_new.op     = issue;
-  assign flight_new.key    = key_issue;
-  assign flight_new.events = events_cs0;
+  assign flight_new.key    = issue_onehot[SourceKey];
+  assign flight_new.events = issue ? events_cs0 : '0;
   assign flight_old        = flight_q[ReserveCycles-1];
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -230,28 +230,45 @@ module pac_ct_sched_checker
     );
 
   // COULD ISSUE
-  // The scheduler holds every op one cycle longer than the window above and keeps
-  // nine staging entries for a waiting scan, so "could issue" is judged by the
-  // same rules here.
-  logic held_op_q;
-  logic held_key_q;
-  int   held_events_q;
+  // The scheduler judges room from a registered copy of each count and keeps
+  // every op reserved for two cycles more than the window above. It also keeps
+  // nine staging entries for a waiting scan. "Could issue" follows the same rules.
+  logic [1:0] late_op_q;  // issued one and two cycles before the window
+  logic [1:0] late_key_q;
+  int late_events_q[2];
+  logic [Ways-1:0][QueueUsedWidth-1:0] queue_used_q;
+  logic [ResultUsedWidth-1:0] result_used_q;
+  logic [StagingFreeWidth-1:0] staging_free_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_op_q     <= 1'b0;
-      held_key_q    <= 1'b0;
-      held_events_q <= 0;
+      late_op_q        <= '0;
+      late_key_q       <= '0;
+      late_events_q[0] <= 0;
+      late_events_q[1] <= 0;
+      queue_used_q     <= '0;
+      result_used_q    <= '0;
+      staging_free_q   <= '0;
     end else begin
-      held_op_q     <= past_op_q[Window-2];
-      held_key_q    <= past_key_q[Window-2];
-      held_events_q <= past_events_q[Window-2];
+      late_op_q        <= {late_op_q[0], past_op_q[Window-2]};
+      late_key_q       <= {late_key_q[0], past_key_q[Window-2]};
+      late_events_q[0] <= past_events_q[Window-2];
+      late_events_q[1] <= late_events_q[0];
+      queue_used_q     <= table_sched_queue_used;
+      result_used_q    <= track_sched_result_used;
+      staging_free_q   <= aging_sched_staging_free;
     end
   end
 
   logic [Sources-1:0] could;
 
   always_comb begin
+    int held_ops;
+    int held_keys;
+    int held_events;
+    held_ops = window_ops + int'(late_op_q[0]) + int'(late_op_q[1]);
+    held_keys = window_keys + int'(late_key_q[0]) + int'(late_key_q[1]);
+    held_events = window_events + late_events_q[0] + late_events_q[1];
     for (int s = 0; s < Sources; s++) begin
       int need;
       need = op_events(source_op[s].kind, source_op[s].create);
@@ -259,15 +276,14 @@ module pac_ct_sched_checker
         need += EventsPerOp;
       end
       could[s] = valid[s] && !table_clear_busy &&
-          window_events + int'(held_events_q) + need <= int'(aging_sched_staging_free);
+          (need == 0 || held_events + need <= int'(staging_free_q));
       for (int w = 0; w < Ways; w++) begin
-        if (int'(table_sched_queue_used[w]) + window_ops + int'(held_op_q) + 1 > WriteQueueDepth)
-        begin
+        if (int'(queue_used_q[w]) + held_ops + 1 > WriteQueueDepth) begin
           could[s] = 1'b0;
         end
       end
     end
-    if (int'(track_sched_result_used) + window_keys + int'(held_key_q) + 1 > ResultQueueDepth) begin
+    if (int'(result_used_q) + held_keys + 1 > ResultQueueDepth) begin
       could[SourceKey] = 1'b0;
     end
   end
