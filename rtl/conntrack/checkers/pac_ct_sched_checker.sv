@@ -90,13 +90,18 @@ module pac_ct_sched_checker
   assert property (table_clear_busy |-> !any_fire)
   else $error("op issued while the clear runs");
 
+  // The scanner withdraws its request when the tracker is disabled or SCAN_GAP
+  // is raised, which is allowed, because a scan carries nothing that is lost.
+  // It comes back with the same row.
   for (genvar s = 0; s < Sources; s++) begin : g_source
-    a_valid_held :
-    assert property (valid[s] && !ready[s] |=> valid[s])
-    else $error("source %0d dropped valid before ready", s);
+    if (s != SourceScan) begin : g_held
+      a_valid_held :
+      assert property (valid[s] && !ready[s] |=> valid[s])
+      else $error("source %0d dropped valid before ready", s);
+    end
 
     a_op_stable :
-    assert property (valid[s] && !ready[s] |=> $stable(source_op[s]))
+    assert property (valid[s] && !ready[s] ##1 valid[s] |-> $stable(source_op[s]))
     else $error("source %0d changed its op while waiting", s);
   end
 
