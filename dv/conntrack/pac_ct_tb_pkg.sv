@@ -1034,8 +1034,16 @@ package pac_ct_tb_pkg;
       if (flush_open[ev.tenant] && ev.cause == CauseFlushed) commit_flush(ev.tenant);
 
       // a removed connection waiting for its event comes first
+      // An optional ghost that does not match is one whose event never came: events of one key leave in the
+      // order of their operations, so it is dropped.
       found = -1;
-      foreach (ghosts[i]) if (ghosts[i].entry.canon == c) begin
+      for (int i = 0; i < ghosts.size(); i++) begin
+        if (ghosts[i].entry.canon != c) continue;
+        if (ghosts[i].optional && !(event_matches(ghosts[i].entry, ev) && ev.state == ghosts[i].entry.state)) begin
+          ghosts.delete(i);
+          i--;
+          continue;
+        end
         found = i;
         break;
       end
@@ -1232,6 +1240,9 @@ package pac_ct_tb_pkg;
                              key_text(k), tl, th, outcomes_text(list), status_word, status_name(status),
                              state_name(state), reply));
       mbox_status = status_word;
+      if (trace)
+        $display("model: edge %0d mailbox %0d state %0d %s ticks %0d..%0d -> 0x%08h (%s)", now, command, insert_state,
+                 key_text(k), tl, th, status_word, ok ? "match" : "MISMATCH");
       if (!ok) begin
         mismatches++;
         if (command == CmdInsert && status == StatusNew) pick = match_outcome(list, StatusNew, insert_state, 0);
@@ -1309,9 +1320,9 @@ package pac_ct_tb_pkg;
       case (addr)
         RegCtrl: if (data[0] && clear_busy) return RespSlverr;
         RegTickCycles: if (data[23:0] == 0 || !scan_rule(data[23:0], scan_gap, maint_gap)) return RespSlverr;
-        RegScanGap: if (data[15:0] == 0 || !scan_rule(tick_cycles, data[15:0], maint_gap)) return RespSlverr;
+        RegScanGap: if (data[15:0] == 0 || !scan_rule(tick_cycles_reg, data[15:0], maint_gap)) return RespSlverr;
         RegMaintGap:
-        if (data[4:0] < 2 || data[4:0] > 16 || !scan_rule(tick_cycles, scan_gap, data[4:0])) return RespSlverr;
+        if (data[4:0] < 2 || data[4:0] > 16 || !scan_rule(tick_cycles_reg, scan_gap, data[4:0])) return RespSlverr;
         RegMaxWalk: if (data[7:0] == 0) return RespSlverr;
         RegMboxTenant, RegMboxPorts: if (mbox_pending) return RespSlverr;
         RegMboxCommand: begin

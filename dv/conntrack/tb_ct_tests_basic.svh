@@ -32,12 +32,10 @@ task automatic test_reset_clear();
   cycles = -1;
   for (int tries = 0; tries < 400; tries++) begin
     longint written;
-    axil_write(RegCtrl, 1, 4'hF, response, ok, written);
+    axil_write(RegCtrl, 1, 4'hF, response, ok, written, 1'b1);
     if (ok && response === RespOkay) begin
       cycles = written - reset_end;
       u_board.model.clear_done = 1'b1;
-      u_board.model.write_accepted(RegCtrl, 1, written);
-      u_board.enable_known = 1'b1;
       break;
     end
     ct_check(written - reset_end <= limit + 8, $sformatf("ENABLE refused at cycle %0d, %0d after reset", written,
@@ -423,7 +421,8 @@ task automatic test_mailbox();
   void'(send_expect(conn_key(u, 0, 0, 1'b0), StatusHit, StReplied));
   drain();
   mailbox(CmdInsert, u, 0, StUnreplied, status_word);
-  void'(send_expect(conn_key(u, 0, 0, 1'b0), StatusHit, StUnreplied));
+  void'(send_expect(conn_key(u, 1, 0, 1'b0), StatusHit, StUnreplied));
+  void'(send_expect(conn_key(u, 0, 0, 1'b0), StatusHit, StReplied));
   drain();
 
   // LIMIT by INSERT

@@ -313,6 +313,7 @@ module tb_ct_top;
     int          address;
     logic [31:0] data;
     logic [3:0]  strobe;
+    bit          apply;  // tell the model when the predicted OKAY comes
   } ct_request_t;
 
   ct_request_t write_queue[$];
@@ -339,6 +340,11 @@ module tb_ct_top;
       while (write_queue.size() == 0) @(posedge clk);
       request = write_queue.pop_front();
       u_axil.write(request.address, request.data, request.strobe, response, ok, response_edge);
+      // in the cycle of the response, so the model and the key_tready check see the exact edge
+      if (request.apply && ok && response === RespOkay) begin
+        u_board.model.write_accepted(request.address, request.data, response_edge);
+        if (request.address == RegCtrl && request.data[0]) u_board.enable_known = 1'b1;
+      end
       write_response[write_served%64] = response;
       write_ok[write_served%64] = ok;
       write_edge[write_served%64] = response_edge;
@@ -367,10 +373,10 @@ module tb_ct_top;
   end
 
   task automatic axil_write(int address, logic [31:0] data, logic [3:0] strobe, output logic [1:0] response,
-                            output bit ok, output longint response_edge);
+                            output bit ok, output longint response_edge, input bit apply = 1'b0);
     int ticket;
     ticket = write_tickets++;
-    write_queue.push_back('{address, data, strobe});
+    write_queue.push_back('{address, data, strobe, apply});
     while (write_served <= ticket) @(posedge clk);
     response = write_response[ticket%64];
     ok = write_ok[ticket%64];
@@ -381,7 +387,7 @@ module tb_ct_top;
                            output longint request_edge, output longint response_edge);
     int ticket;
     ticket = read_tickets++;
-    read_queue.push_back('{address, '0, '0});
+    read_queue.push_back('{address, '0, '0, 1'b0});
     while (read_served <= ticket) @(posedge clk);
     data = read_data[ticket%64];
     response = read_response[ticket%64];
@@ -401,21 +407,15 @@ module tb_ct_top;
     if (expected >= 0)
       ct_check(predicted == 2'(expected), $sformatf("write 0x%03h data 0x%08h: the model predicts %s, the test %s",
                                                     address, data, resp_name(predicted), resp_name(2'(expected))));
-    axil_write(address, data, strobe, response, ok, response_edge);
+    axil_write(address, data, strobe, response, ok, response_edge, predicted === RespOkay);
     ct_check(ok, $sformatf("AXI4-Lite write 0x%03h did not complete", address));
     if (!ok) return;
     ct_check(response === predicted, $sformatf("write 0x%03h data 0x%08h strobe %b at cycle %0d: expected %s, seen %s",
                                               address, data, strobe, response_edge, resp_name(predicted),
                                               resp_name(response)));
-    if (response === RespOkay && predicted === RespOkay) begin
-      u_board.model.write_accepted(address, data, response_edge);
-      if (address == RegCtrl) begin
-        if (data[0]) u_board.enable_known = 1'b1;
-        else begin
-          repeat (2) @(posedge clk);
-          u_board.enable_known = 1'b0;
-        end
-      end
+    if (response === RespOkay && predicted === RespOkay && address == RegCtrl && !data[0]) begin
+      while (cycle <= response_edge + 1) @(posedge clk);
+      u_board.enable_known = 1'b0;
     end
   endtask
 
@@ -563,12 +563,12 @@ module tb_ct_top;
     bit ok;
     predicted = u_board.model.write_response(RegMboxCommand, {24'b0, 4'(state), 2'b0, 2'(command)}, 4'hF,
                                              !u_board.model.clear_done);
-    axil_write(RegMboxCommand, {24'b0, 4'(state), 2'b0, 2'(command)}, 4'hF, response, ok, written);
+    axil_write(RegMboxCommand, {24'b0, 4'(state), 2'b0, 2'(command)}, 4'hF, response, ok, written,
+               predicted === RespOkay);
     ct_check(ok && response === predicted, $sformatf("MBOX_COMMAND %0d state %0d: expected %s, seen %s", command,
                                                      state, resp_name(predicted), resp_name(response)));
     status_word = '0;
     if (response !== RespOkay || predicted !== RespOkay) return;
-    u_board.model.write_accepted(RegMboxCommand, {24'b0, 4'(state), 2'b0, 2'(command)}, written);
     for (int polls = 0; polls < poll_limit; polls++) begin
       reg_read_raw(RegMboxStatus, data, response, request_edge, response_edge);
       if (!data[0]) break;
@@ -657,6 +657,7 @@ module tb_ct_top;
     u_axil.set_seed(seed);
     $display("test %s seed %0d variant V%0d ROWS_PER_WAY %0d", test_name, seed, VariantNumber, ROWS_PER_WAY);
     repeat (2) @(posedge clk);
+    if ($test$plusargs("trace")) u_board.model.trace = 1'b1;
     found = 1'b0;
     run_basic_test(test_name, found);
     if (!found) run_target_test(test_name, found);
