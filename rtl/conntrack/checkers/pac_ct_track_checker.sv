@@ -82,7 +82,15 @@ module pac_ct_track_checker
 
   // VIEW OF THE OP AT CT1
   // The view is recomputed here from the rows and stash it should hold, by
-  // whole compares instead of the precomputed terms.
+  // whole compares instead of the precomputed terms. Expiry uses the timeouts
+  // of the op's CT0 cycle, as the terms do, so a register write in between
+  // is no fault.
+  logic [States-1:0][TimeoutWidth-1:0] timeout_ct1;
+
+  always_ff @(posedge clk) begin
+    timeout_ct1 <= regs_timeout;
+  end
+
   logic                [        Ways-1:0] expected_ahead_row;
   pac_ct_row_t         [        Ways-1:0] expected_rows;
   pac_ct_entry_t       [  SlotsPerOp-1:0] slot_entry;
@@ -107,7 +115,7 @@ module pac_ct_track_checker
         slot_entry[s] = expected_rows[w][slot];
         expected_slot_match[s] = slot_entry[s].valid && (slot_entry[s].ckey == op_ct1.ckey);
         slot_dead_ok[s] = !slot_entry[s].valid ||
-            (view_slot_dead_ct1[s] == entry_dead(slot_entry[s], op_ct1, regs_timeout));
+            (view_slot_dead_ct1[s] == entry_dead(slot_entry[s], op_ct1, timeout_ct1));
         slot_flushed_ok[s] = !slot_entry[s].valid || (view_slot_flushed_ct1[s]
             == (slot_entry[s].epoch != op_ct1.epochs[slot_entry[s].ckey.tenant]));
         kept_slot_ok[s] = !expected_ahead_row[w] || (slot_source_cc0[w][slot] != SourceKept)
@@ -122,7 +130,7 @@ module pac_ct_track_checker
       expected_stash_match[k] = stash_entry[k].entry.valid
           && (stash_entry[k].entry.ckey == op_ct1.ckey);
       stash_dead_ok[k] = !stash_entry[k].entry.valid ||
-          (view_stash_dead_ct1[k] == entry_dead(stash_entry[k].entry, op_ct1, regs_timeout));
+          (view_stash_dead_ct1[k] == entry_dead(stash_entry[k].entry, op_ct1, timeout_ct1));
       stash_flushed_ok[k] = !stash_entry[k].entry.valid || (view_stash_flushed_ct1[k]
           == (stash_entry[k].entry.epoch != op_ct1.epochs[stash_entry[k].entry.ckey.tenant]));
     end
