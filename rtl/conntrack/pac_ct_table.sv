@@ -41,6 +41,13 @@ module pac_ct_table
     );
   end
 
+  // The op passes the registers of CR1, CR2, CM0 and CT0.
+  localparam int StageRegisters = 4;
+
+  if (StageRegisters != TableDepth) begin : g_bad_depth
+    $error("pac_ct_table: %0d stage registers, TableDepth is %0d", StageRegisters, TableDepth);
+  end
+
   // Highest set bit, one-hot
   function automatic logic [WriteQueueDepth-1:0] highest(logic [WriteQueueDepth-1:0] request);
     logic [WriteQueueDepth-1:0] grant;
