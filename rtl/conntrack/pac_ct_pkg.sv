@@ -199,7 +199,6 @@ package pac_ct_pkg;
     logic [StampWidth-1:0] stamp;                // tick of the last hit
     pac_ct_ckey_t          ckey;
   } pac_ct_entry_t;
-  localparam int EntryWidth = $bits(pac_ct_entry_t);  // 131 or 323
 
   typedef pac_ct_entry_t [SlotsPerRow-1:0] pac_ct_row_t;
   localparam int RowWidth = $bits(pac_ct_row_t);

@@ -11,6 +11,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pac_pkg.sv" -match "*'Ks0ToIx0'*"
 lint_off -rule UNUSEDPARAM -file "*rtl/pac_pkg.sv" -match "*'Ix0ToBk0'*"
 lint_off -rule UNUSEDPARAM -file "*rtl/pac_pkg.sv" -match "*'Bk0ToRb0'*"
 lint_off -rule UNUSEDPARAM -file "*rtl/pac_pkg.sv" -match "*'SpillLatency'*"
+lint_off -rule UNUSEDPARAM -file "*rtl/conntrack/pac_ct_pkg.sv" -match "*'HashLatency'*"
 
 // The synchronized reset clears every flop asynchronously and also gates the
 // ready outputs of the register and update ports, so that no transfer is
