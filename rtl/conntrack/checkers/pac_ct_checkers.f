@@ -5,3 +5,5 @@ rtl/conntrack/checkers/pac_ct_stash_checker.sv
 rtl/conntrack/checkers/pac_ct_track_checker.sv
 rtl/conntrack/checkers/pac_ct_table_checker.sv
 rtl/conntrack/checkers/pac_ct_ingress_checker.sv
+rtl/conntrack/checkers/pac_ct_counters_checker.sv
+rtl/conntrack/checkers/pac_ct_regs_checker.sv
