@@ -218,3 +218,36 @@ Notes:
 - The loop at CT1 runs from the CC0 registers through the view select, the free-slot and free-stash priority, the decision and the image select back to the CC0 registers, with the count compare and update beside it. The stash search fans the CT0 key out to 33 comparators of 300 bits in V6, beside 10 in the track, driven by the table's CT0 register. Neither unit has been through synthesis yet.
 
 The track checker recomputes the view at CT1 from the rows, the stash flops and the commit of the op ahead with whole-key compares and direct aging, and checks the precomputed match, expiry and flush terms against it. It also checks at most one entry per key in the view, that kept slots of a rewritten row equal what the op read, that each tenant's count changes by exactly the entries of that tenant the commit adds and removes, with no wrap, that a count rises only below the limit, that no tenant passes two charged stash entries with the change of the op ahead included, that a ``MOVE`` writes only its own key into the rows it carries, the result port handshake and that the result queue never overflows. The stash checker checks each charge against the entries charged to the tenant, the use against the occupied entries, at most one entry per key, and that the registered match equals a compare with the flops at CT1.
+
+Registers and counters
+----------------------
+
+``pac_ct_regs`` is the AXI4-Lite slave. It takes one write and one read at a time, and a write's address and data are held until both have arrived. Every address is decoded into a register name and an index when it is taken, so the later stages never look at the address bits again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Write
+     - Read
+   * - Handshake
+     - Decode the address, hold address, data and strobe
+     - Decode the address
+   * - 1
+     - Strobe, access and field rules. The scan rule sum ``SCAN_GAP + 4 * MAINT_GAP + 32`` with the written value in place
+     - Register mux, or the counter select in ``pac_ct_counters``
+   * - 2
+     - Scan rule compare and the rules on live state (``CLEAR_BUSY``, ``PENDING``, ``ENABLE``, ``FLUSH_PENDING``, counts). Commit and ``bvalid`` rise at the same edge
+     - Response register
+
+A write response therefore comes three cycles after the later of the address and data handshakes, and the new value is in its register from the first cycle of the response. A read response comes three cycles after its address handshake, for registers and counters alike.
+
+Notes:
+
+- The scan rule is compared as ``sum << log2(ROWS_PER_WAY)`` against ``TICK_CYCLES << 14``, 39 bits wide. ``ROWS_PER_WAY`` must be a power of two, which the checker asserts at elaboration.
+- The mailbox request is driven straight from the key and command registers. A write to any of them is refused while ``PENDING`` is 1, so the request cannot change before ingress takes it. ``PENDING`` rises with the accepted ``MBOX_COMMAND`` write and falls on ``track_regs_mailbox_done_cc0``, which also loads ``STATUS``, ``REPLY`` and ``STATE``.
+- The ``HASH_KEY`` rule reads the OR of the 16 counts one cycle old, to keep a 272-input OR off the commit path. Counts lead the mailbox reply by one cycle, so an ``INSERT`` is always seen. A key still in flight after ``ENABLE`` falls can raise a count after the check, and software must let the pipeline drain before it writes a secret key.
+- ``LIMIT`` and ``COUNT`` are 17 bits, so the capacity ``8 * ROWS_PER_WAY + 32`` fits only up to 8192 rows per way. At larger sizes ``LIMIT`` resets to 131071 and no limit write is refused for size. The specification allows up to 65536 rows per way, so this is open.
+- ``pac_ct_counters`` registers its input pulses and then counts, so a counter moves two cycles after its pulse. It holds 96 result counters and 5 global ones, each 32 bits with its own incrementer.
+
+The register checker follows the bus on its own: it keeps shadows of ``CTRL``, ``TICK_CYCLES``, ``SCAN_GAP``, ``MAINT_GAP``, ``MAX_WALK``, every ``TIMEOUT``, ``LIMIT`` and secret key word, updated only by writes answered OKAY, and compares the outputs with them. It asserts the value rules and the scan rule as invariants, that no write with a partial strobe or to a read-only or unused address is answered OKAY, that every read of an unused address is refused with 0, that ``PENDING`` rises only with an accepted command and falls only with a reply, the request handshake, the ``INSERT`` state and ``FLUSH`` rules, and the AXI4-Lite rules (one write and one read outstanding, valid held until ready, responses stable). The counter checker checks that every counter moves by exactly its pulses and that the read port returns the selected counter.
