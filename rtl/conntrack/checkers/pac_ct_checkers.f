@@ -7,3 +7,4 @@ rtl/conntrack/checkers/pac_ct_table_checker.sv
 rtl/conntrack/checkers/pac_ct_ingress_checker.sv
 rtl/conntrack/checkers/pac_ct_counters_checker.sv
 rtl/conntrack/checkers/pac_ct_regs_checker.sv
+rtl/conntrack/checkers/pac_ct_aging_checker.sv
