@@ -249,5 +249,6 @@ Notes:
 - The ``HASH_KEY`` rule reads the OR of the 16 counts one cycle old, to keep a 272-input OR off the commit path. Counts lead the mailbox reply by one cycle, so an ``INSERT`` is always seen. A key still in flight after ``ENABLE`` falls can raise a count after the check, and software must let the pipeline drain before it writes a secret key.
 - ``LIMIT`` and ``COUNT`` are 17 bits, so the capacity ``8 * ROWS_PER_WAY + 32`` fits only up to 8192 rows per way. At larger sizes ``LIMIT`` resets to 131071 and no limit write is refused for size. The specification allows up to 65536 rows per way, so this is open.
 - ``pac_ct_counters`` registers its input pulses and then counts, so a counter moves two cycles after its pulse. It holds 96 result counters and 5 global ones, each 32 bits with its own incrementer.
+- Synthesized alone at the slow corner with the unit constraints, ``pac_ct_regs`` with its counters is 16,209 cells (4,374 registers) in V4 and 18,377 cells (4,950 registers) in V6. By the synthesis estimate it meets 450 MHz with 420 ps to spare in V4 and 354 ps in V6, the longest paths being the counter increments.
 
 The register checker follows the bus on its own: it keeps shadows of ``CTRL``, ``TICK_CYCLES``, ``SCAN_GAP``, ``MAINT_GAP``, ``MAX_WALK``, every ``TIMEOUT``, ``LIMIT`` and secret key word, updated only by writes answered OKAY, and compares the outputs with them. It asserts the value rules and the scan rule as invariants, that no write with a partial strobe or to a read-only or unused address is answered OKAY, that every read of an unused address is refused with 0, that ``PENDING`` rises only with an accepted command and falls only with a reply, the request handshake, the ``INSERT`` state and ``FLUSH`` rules, and the AXI4-Lite rules (one write and one read outstanding, valid held until ready, responses stable). The counter checker checks that every counter moves by exactly its pulses and that the read port returns the selected counter.
