@@ -252,3 +252,70 @@ Notes:
 - Synthesized alone at the slow corner with the unit constraints, ``pac_ct_regs`` with its counters is 16,209 cells (4,374 registers) in V4 and 18,377 cells (4,950 registers) in V6. By the synthesis estimate it meets 450 MHz with 420 ps to spare in V4 and 354 ps in V6, the longest paths being the counter increments.
 
 The register checker follows the bus on its own: it keeps shadows of ``CTRL``, ``TICK_CYCLES``, ``SCAN_GAP``, ``MAINT_GAP``, ``MAX_WALK``, every ``TIMEOUT``, ``LIMIT`` and secret key word, updated only by writes answered OKAY, and compares the outputs with them. It asserts the value rules and the scan rule as invariants, that no write with a partial strobe or to a read-only or unused address is answered OKAY, that every read of an unused address is refused with 0, that ``PENDING`` rises only with an accepted command and falls only with a reply, the request handshake, the ``INSERT`` state and ``FLUSH`` rules, and the AXI4-Lite rules (one write and one read outstanding, valid held until ready, responses stable). The counter checker checks that every counter moves by exactly its pulses and that the read port returns the selected counter.
+
+Ingress and hashes
+------------------
+
+``pac_ct_ingress`` takes keys through a ``pac_skid_buffer`` and turns every key and mailbox command into an op in four stages. Both share the canonical-key logic and the two ``pac_ct_hash`` instances, one per way. Keys leave through a key op queue of 8 entries, mailbox ops through a one-entry register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - CI0
+     - Slice head. Choose the key or a waiting mailbox command, canonical key and ``from_hi``, TCP class, op kind
+   * - CI1
+     - Op register, hash input. AND terms and one XOR tree per group of 16 key bits
+   * - CI2
+     - Group sums registered in the hash, XOR of the groups
+   * - CI3
+     - Hashes registered, rows are the low ``log2(ROWS_PER_WAY)`` bits. A key goes to the scheduler through the queue, a mailbox op into its register
+
+A key taken on the port in cycle t is in the slice in t + 1 and at the scheduler's input in t + 4 when the ingress is empty, because the queue falls through when it holds nothing.
+
+Notes:
+
+- ``key_tready`` is the slice's registered ready ANDed with ``ENABLE`` and the inverse of ``CLEAR_BUSY``, both of them register outputs. A key is therefore refused in the very cycle ``ENABLE`` falls. Keys already in the slice or past it still issue.
+- A key leaves the slice only when the queue has room for it and for every op in CI1 to CI3, counted from registers. Mailbox ops are counted too, although they never enter the queue, so the rule needs no op kind and costs at most one cycle per command. With 8 entries a key enters every cycle while the scheduler takes one per cycle, and the queue rides out a few maintenance slots before the slice fills.
+- A waiting mailbox command takes CI0 ahead of the slice head. A steady key stream would otherwise hold it off for as long as it lasts. Only one command is ever pending, so its register is always free when it reaches CI3.
+- The secret keys are read at CI1 straight from the register block. They change only while the tracker is disabled and holds no connection.
+- In the hash, 16 key bits per group gives 7 groups in V4 and 19 in V6, which leaves the two XOR trees of V6 near equal depth. The last 21 bits of each secret key are never read. Each instance holds ``32 * CkeyWidth`` AND terms and the same number of XOR inputs (3,456 in V4, 9,600 in V6). The cuckoo engine has two more instances.
+
+The ingress checker rebuilds every key's op from ``key_tdata`` at its handshake with its own canonical-key and class code and keeps it in a shadow queue. Each op must reach CI3 and the scheduler in that order and with those fields, and its rows must equal a bit-serial Toeplitz hash of its key under the secret of its CI1 cycle. It also checks ``key_tready`` low in reset, no key taken while disabled or clearing, the hold rule on all four handshakes, the queue against overflow and underflow, the admission room, one op entering CI1 per cycle, the four-cycle idle latency, and every mailbox op against its command. The hash checker compares every output with the bit-serial hash of the input two cycles before.
+
+Aging and events
+----------------
+
+``pac_ct_aging`` holds the tick, the scanner, the flush epochs and the event path. The tick and the scanner are small counters. The event path is a staging queue of 32 events, which takes all events of one commit in a cycle, and an event queue of 16 in front of the port.
+
+Notes:
+
+- The register block gives no strobe for a write of ``TICK_CYCLES``, so we see a write as a change of ``regs_tick_cycles``. The prescaler restarts at 0 in the cycle after the change, and the tick does not step in the change cycle. A write of the value already held does not restart the prescaler, which departs from the specification. The fix is a one-cycle write strobe from the register block.
+- A ``SCAN`` is requested in every cycle in which the tracker is enabled, the clear is done and at least ``SCAN_GAP`` cycles have passed since the last ``SCAN`` issued. The request is withdrawn if ``ENABLE`` falls or ``SCAN_GAP`` is raised while it waits, so no ``SCAN`` ever issues closer than the gap in force. The row advances only when a ``SCAN`` issues, so a pass resumes where it stopped.
+- ``aging_regs_pass_done``, ``aging_regs_event_sent`` and ``aging_regs_event_dropped`` are registered, one cycle after the commit or port transfer they count.
+
+A flush is done when a pass that began after it has committed its last row. Scans commit seven cycles after issue, so with a short ``SCAN_GAP`` the last row of one pass can still be in flight when row 0 of the next issues. A flag marks that last row from its issue to its commit, and each tenant's flush goes through these states:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - ``FLUSH_PENDING``
+     - Leaves
+   * - Idle
+     - 0
+     - To Wait on a ``FLUSH`` of the tenant
+   * - Wait
+     - 1
+     - When row 0 issues, to Behind if the last row of the old pass is still in flight, otherwise to Armed
+   * - Behind
+     - 1
+     - To Armed at the commit of the last row
+   * - Armed
+     - 1
+     - To Idle at the commit of the last row
+
+The staging queue is 16 lanes of two entries. Event j of a commit goes to position ``write + j`` and position p lives in lane ``p mod 16``, so each lane takes at most one event per cycle and chooses it with one 9-way select from a 4-bit add and compare. The staging moves its oldest event into the event queue in every cycle in which it holds one. The event is dropped when the queue holds 16 events and none leaves on the port in that cycle. ``aging_sched_staging_free`` is registered and counts the commit of a cycle from the next cycle. ``event_tdata`` is driven from the queue entries through a 16-way read select, not straight from a flop.
+
+The aging checker counts the enabled cycles between ticks and requires each tick exactly ``TICK_CYCLES`` of them after the last tick or change. It checks the scan spacing and that a ``SCAN`` is requested as soon as the gap allows, each ``SCAN`` op against its expected row, the pass pulse, the epochs, and ``FLUSH_PENDING`` against a model that numbers passes as they begin and clears a flush at the end of the first pass numbered after it. Shadow copies of the staging and event queues check that no commit overflows the staging, that events leave the staging and the port in commit and index order, that an event is dropped only at 16 waiting with none leaving, and that every staged event is either sent, dropped or still held.
