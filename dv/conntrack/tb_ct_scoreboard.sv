@@ -54,6 +54,7 @@ module tb_ct_scoreboard
   longint      last_event_edge = -1;
   longint      key_ready_violations = 0;
   longint      first_full_entries = -1;  // connections in the model at the first FULL
+  longint      first_full_cycle = -1;
 
   // results by tag for directed checks
   logic [31:0] seen_result[int];
@@ -86,6 +87,7 @@ module tb_ct_scoreboard
     enable_known = 1'b0;
     since_release = 0;
     first_full_entries = -1;
+    first_full_cycle = -1;
   end
 
   // Steps the model through the operations it can now order: an event once every key taken before its
@@ -103,7 +105,10 @@ module tb_ct_scoreboard
         answered--;
         tag = f.key.tag & 'hFFFF;
         void'(model.key_result(f.key, f.hs, f.rv, f.result, $sformatf("result %0d", results)));
-        if (int'(f.result[7:5]) == StatusFull && first_full_entries < 0) first_full_entries = model.entries.size();
+        if (int'(f.result[7:5]) == StatusFull && first_full_entries < 0) begin
+          first_full_entries = model.entries.size();
+          first_full_cycle = f.hs;
+        end
         if (expect_word.exists(tag)) begin
           ct_check(int'(f.result[7:5]) == expect_word[tag] >> 8 && int'(f.result[3:0]) == (expect_word[tag] & 'hFF),
                    $sformatf("tag %0d: expected %s %s by the specification's own example, seen %s", tag,
@@ -127,7 +132,9 @@ module tb_ct_scoreboard
                "cycle %0d: an output is high before the block leaves reset", cycle));
     end else if (!rst_n) begin
       if (key_tready || result_tvalid || event_tvalid || axil_bvalid || axil_rvalid)
-        ct_fail($sformatf("cycle %0d: key_tready, a valid or a response is high in reset", cycle));
+        ct_fail($sformatf(
+                "cycle %0d in reset: key_tready %b result_tvalid %b event_tvalid %b bvalid %b rvalid %b, all low expected",
+                cycle, key_tready, result_tvalid, event_tvalid, axil_bvalid, axil_rvalid));
     end
 
     if (rst_n && since_release > ResetSyncEdges) begin

@@ -525,7 +525,7 @@ task automatic set_short_timeouts(int scale);
   end
 endtask
 
-task automatic test_random_traffic();
+task automatic test_random_traffic(bit fast_scan);
   ct_conn_t pool[$];
   ct_conn_t mailbox_pool[$];
   int keys;
@@ -534,6 +534,11 @@ task automatic test_random_traffic();
   keys = 12000;
   start(1'b0, 8);
   set_short_timeouts(60);
+  // the fastest scan pace the rules allow
+  if (fast_scan) begin
+    reg_write(RegScanGap, 1);
+    reg_write(RegMaintGap, 2);
+  end
   for (int i = 0; i < 400; i++) pool.push_back(random_conn(random_below(15), random_below(4) ? 6 : 1 + random_below(40)));
   for (int i = 0; i < 8; i++) mailbox_pool.push_back(random_conn(15, random_below(2) ? 6 : 17));
   u_results.ready_percent = 70;
@@ -615,7 +620,11 @@ task automatic run_basic_test(string name, output bit found);
     end
     "random_traffic": begin
       watchdog(1500000);
-      test_random_traffic();
+      test_random_traffic(1'b0);
+    end
+    "fast_scan": begin
+      watchdog(300000);
+      test_random_traffic(1'b1);
     end
     default: found = 1'b0;
   endcase

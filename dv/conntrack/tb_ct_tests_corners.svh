@@ -89,15 +89,14 @@ task automatic test_full_rows(int max_walk);
 
   // deleting the row's connections lets the stash drain into the table
   for (int i = 0; i < row_conns.size(); i++) mailbox(CmdDelete, row_conns[i], i % 2, 0, status_word);
-  for (int i = 0; i < 18; i++) mailbox(CmdDelete, stashed[i], 0, 0, status_word);
+  for (int i = 0; i < stashed.size() - 2 * SlotsPerRow; i++) mailbox(CmdDelete, stashed[i], 0, 0, status_word);
   for (int polls = 0; polls < 200; polls++) begin
     reg_value(RegStashUsed, data);
     if (data == 0) break;
     repeat (20) @(posedge clk);
   end
-  ct_check(data == 0, $sformatf("STASH_USED %0d with %0d connections left for the row's 8 slots", data,
-                                stashed.size() - 18));
-  for (int i = 18; i < stashed.size(); i++) void'(send(conn_key(stashed[i], 0, stashed[i].protocol == 6 ? FlagSyn : 0, 1'b0)));
+  ct_check(data == 0, $sformatf("STASH_USED %0d with 8 connections left for the row's 8 slots", data));
+  for (int i = stashed.size() - 2 * SlotsPerRow; i < stashed.size(); i++) void'(send(conn_key(stashed[i], 0, stashed[i].protocol == 6 ? FlagSyn : 0, 1'b0)));
   drain();
 endtask
 
@@ -216,8 +215,17 @@ task automatic test_flush_traffic();
   reg_write(RegScanGap, 1);
   r = random_below(ROWS_PER_WAY);
   for (int i = 0; i < 2 * SlotsPerRow + 2; i++) mine.push_back(conn_in_rows(6, 17, r, r));
-  for (int i = 0; i < 200; i++) mine.push_back(random_conn(6, 6));
-  for (int i = 0; i < 200; i++) others.push_back(random_conn(1 + random_below(5), 6));
+  // the others keep out of row r, so the stash holds tenant 6's two entries alone
+  while (mine.size() < 2 * SlotsPerRow + 2 + 200) begin
+    ct_conn_t c;
+    c = random_conn(6, 6);
+    if (conn_row(c, 0) != r) mine.push_back(c);
+  end
+  while (others.size() < 200) begin
+    ct_conn_t c;
+    c = random_conn(1 + random_below(5), 6);
+    if (conn_row(c, 0) != r) others.push_back(c);
+  end
   foreach (mine[i]) begin
     void'(send(conn_key(mine[i], 0, mine[i].protocol == 6 ? FlagSyn : 0, 1'b1)));
     if (mine[i].protocol == 6) begin
@@ -272,13 +280,24 @@ task automatic test_event_overflow();
   logic [31:0] data;
   int created;
   start(1'b0, 4);
-  reg_write(RegScanGap, 1);
-  reg_write(RegMaintGap, 2);
+  // the pace can be changed for diagnosis
+  begin
+    int scan_gap;
+    int maint_gap;
+    scan_gap = 4;
+    maint_gap = 2;
+    void'($value$plusargs("scan_gap=%d", scan_gap));
+    void'($value$plusargs("maint_gap=%d", maint_gap));
+    reg_write(RegScanGap, scan_gap);
+    reg_write(RegMaintGap, maint_gap);
+  end
   reg_write(RegTimeout + 4 * StUnreplied, 3);
   u_events.stall = 1'b1;
   created = 300;
   for (int i = 0; i < created; i++) void'(send(conn_key(random_conn(random_below(16), 17), 0, 0, 1'b1)));
   drain();
+  $display("keys taken %0d, results %0d, last key at cycle %0d, last result at cycle %0d, events %0d", u_board.keys_taken,
+           u_board.results, u_board.last_key_edge, u_board.last_result_edge, u_board.events);
   repeat (3 * ROWS_PER_WAY * 6) @(posedge clk);
   for (int t = 0; t < TenantCount; t++) begin
     reg_value(RegCount + 4 * t, data);

@@ -62,7 +62,7 @@ task automatic test_loaded_traffic();
   reg_write(RegTimeout + 4 * StClose, 1);
 
   // fill
-  while (live.size() < target) begin
+  while (u_board.model.total_entries() + u_keys.waiting() / 3 < target) begin
     ct_conn_t c;
     c = random_conn(random_below(16), 6);
     void'(send(conn_key(c, 0, FlagSyn, 1'b1)));
@@ -123,7 +123,10 @@ task automatic test_first_full();
   longint fulls;
   real load;
   int pushed;
+  int gap;
   start();
+  // a slower offered rate, for diagnosis only
+  if ($value$plusargs("gap_percent=%d", gap)) u_keys.gap_percent = gap;
   fulls = 0;
   pushed = 0;
   while (fulls == 0 && pushed < u_board.model.capacity + 1000) begin
@@ -136,7 +139,17 @@ task automatic test_first_full();
   ct_check(u_board.first_full_entries >= 0, $sformatf("no FULL after %0d creates", pushed));
   load = real'(u_board.first_full_entries) / real'(u_board.model.capacity);
   figure("first_full_load", load);
-  figure("first_full_stash_entries", u_board.first_full_entries);
+  figure("first_full_connections", u_board.first_full_entries);
+  figure("first_full_cycle", u_board.first_full_cycle);
+  begin
+    logic [31:0] data;
+    reg_value(RegStashUsed, data);
+    figure("first_full_stash_used_after", data);
+    reg_value(RegMoves, data);
+    figure("first_full_moves", data);
+    reg_value(RegWalkLimits, data);
+    figure("first_full_walk_limits", data);
+  end
   ct_check(load >= 0.95, $sformatf("load %0.4f at the first FULL, the specification's target is 0.95", load));
 endtask
 
@@ -172,6 +185,13 @@ task automatic test_isolation();
   victim_bad = 0;
   for (int t = 1; t < TenantCount; t++)
     victim_bad += u_board.model.status_count[StatusFull][t] + u_board.model.status_count[StatusLimit][t];
+  begin
+    longint victim_full;
+    victim_full = 0;
+    for (int t = 1; t < TenantCount; t++) victim_full += u_board.model.status_count[StatusFull][t];
+    figure("isolation_victim_full", victim_full);
+    figure("isolation_first_full_load", real'(u_board.first_full_entries) / real'(u_board.model.capacity));
+  end
   figure("isolation_max_load", max_load);
   figure("isolation_victim_full_or_limit", victim_bad);
   figure("isolation_aggressor_limit", u_board.model.status_count[StatusLimit][0]);
@@ -189,7 +209,6 @@ task automatic test_aging();
   ct_conn_t conns[$];
   longint pass_bound;
   logic [31:0] passes_before;
-  logic [31:0] passes_after;
   longint pass_start;
   int tick_cycles;
   tick_cycles = (ROWS_PER_WAY * 64 + 16383) / 16384;
@@ -224,18 +243,33 @@ task automatic test_aging();
     drain();
   end
 
-  // everything idles out within one pass after its timeout
-  reg_value(RegScanPasses, passes_before);
-  pass_start = cycle;
-  repeat (60 * tick_cycles) @(posedge clk);
-  do begin
-    repeat (1000) @(posedge clk);
-    reg_value(RegScanPasses, passes_after);
-  end while (passes_after - passes_before < 3 && cycle - pass_start < 4 * pass_bound);
-  ct_check(passes_after - passes_before >= 2, $sformatf("%0d scan passes in %0d cycles", passes_after - passes_before,
-                                                        cycle - pass_start));
+  // everything idles out within one pass after its timeout; two whole passes are timed meanwhile
+  begin
+    longint change_edge[3];
+    logic [31:0] passes;
+    int changes;
+    reg_value(RegScanPasses, passes_before);
+    pass_start = cycle;
+    changes = 0;
+    while (changes < 3 && cycle - pass_start < 4 * pass_bound) begin
+      reg_value(RegScanPasses, passes);
+      if (passes != passes_before) begin
+        change_edge[changes] = cycle;
+        changes++;
+        passes_before = passes;
+      end
+    end
+    ct_check(changes == 3, $sformatf("only %0d scan passes ended in %0d cycles", changes, cycle - pass_start));
+    if (changes == 3) begin
+      real per_pass;
+      per_pass = real'(change_edge[2] - change_edge[0]) / 2.0;
+      figure("aging_cycles_per_pass", per_pass);
+      ct_check(per_pass >= real'(ROWS_PER_WAY * 16) - 16 && per_pass <= real'(pass_bound) + 16, $sformatf(
+               "a scan pass took %0.1f cycles, the scanner's bounds give %0d to %0d", per_pass, ROWS_PER_WAY * 16,
+               pass_bound));
+    end
+  end
   settle_events();
-  figure("aging_cycles_per_pass", real'(cycle - pass_start) / real'(passes_after - passes_before));
   figure("aging_removal_latency_max", u_board.model.removal_latency_max);
   figure("aging_removals", u_board.model.removals_seen);
   ct_check(u_board.model.removal_latency_count > 0, "no removal latency was measured");
