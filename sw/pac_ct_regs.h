@@ -139,22 +139,20 @@
 #define PAC_CT_STASH_CHARGE_SHIFT         0u
 #define PAC_CT_STASH_CHARGE_MASK          0x00000003u
 
-/* LIMIT resets to the capacity and is refused above it. Where the capacity does not fit
-   the field, from 16384 rows per way, it resets to the largest field value. */
+/* LIMIT resets to the capacity and is refused above it. */
 #define PAC_CT_LIMIT_BASE                 0x180u
 #define PAC_CT_LIMIT(t)                   (PAC_CT_LIMIT_BASE + (t) * 4u)
 #define PAC_CT_LIMIT_ACCESS               PAC_CT_ACCESS_RW
-#define PAC_CT_LIMIT_RESET(rows) \
-  (PAC_CT_CAPACITY(rows) > PAC_CT_LIMIT_MASK ? PAC_CT_LIMIT_MASK : PAC_CT_CAPACITY(rows))
+#define PAC_CT_LIMIT_RESET(rows)          PAC_CT_CAPACITY(rows)
 #define PAC_CT_LIMIT_SHIFT                0u
-#define PAC_CT_LIMIT_MASK                 0x0001FFFFu
+#define PAC_CT_LIMIT_MASK                 0x000FFFFFu
 
 #define PAC_CT_COUNT_BASE                 0x1C0u
 #define PAC_CT_COUNT(t)                   (PAC_CT_COUNT_BASE + (t) * 4u)
 #define PAC_CT_COUNT_ACCESS               PAC_CT_ACCESS_RO
 #define PAC_CT_COUNT_RESET                0x00000000u
 #define PAC_CT_COUNT_SHIFT                0u
-#define PAC_CT_COUNT_MASK                 0x0001FFFFu
+#define PAC_CT_COUNT_MASK                 0x000FFFFFu
 
 /* SECRET KEYS
    Word 0 holds k[0] in bit 31. They are refused while CTRL.ENABLE, CLEAR_BUSY or

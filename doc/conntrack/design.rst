@@ -247,7 +247,6 @@ Notes:
 - The scan rule is compared as ``sum << log2(ROWS_PER_WAY)`` against ``TICK_CYCLES << 14``, 39 bits wide. ``ROWS_PER_WAY`` must be a power of two, which the checker asserts at elaboration.
 - The mailbox request is driven straight from the key and command registers. A write to any of them is refused while ``PENDING`` is 1, so the request cannot change before ingress takes it. ``PENDING`` rises with the accepted ``MBOX_COMMAND`` write and falls on ``track_regs_mailbox_done_cc0``, which also loads ``STATUS``, ``REPLY`` and ``STATE``.
 - The ``HASH_KEY`` rule reads the OR of the 16 counts one cycle old, to keep a 272-input OR off the commit path. Counts lead the mailbox reply by one cycle, so an ``INSERT`` is always seen. A key still in flight after ``ENABLE`` falls can raise a count after the check, and software must let the pipeline drain before it writes a secret key.
-- ``LIMIT`` and ``COUNT`` are 17 bits, so the capacity ``8 * ROWS_PER_WAY + 32`` fits only up to 8192 rows per way. At larger sizes ``LIMIT`` resets to 131071 and no limit write is refused for size. The specification allows up to 65536 rows per way, so this is open.
 - ``pac_ct_counters`` registers its input pulses and then counts, so a counter moves two cycles after its pulse. It holds 96 result counters and 5 global ones, each 32 bits with its own incrementer.
 - Synthesized alone at the slow corner with the unit constraints, ``pac_ct_regs`` with its counters is 16,209 cells (4,374 registers) in V4 and 18,377 cells (4,950 registers) in V6. By the synthesis estimate it meets 450 MHz with 420 ps to spare in V4 and 354 ps in V6, the longest paths being the counter increments.
 

@@ -485,7 +485,7 @@ Where requests meet
 Mailbox
 -------
 
-Software writes a connection key into ``MBOX_TENANT``, ``MBOX_PORTS``, ``MBOX_SRC_ADDR`` and ``MBOX_DST_ADDR``, then a command into ``MBOX_COMMAND``. The write sets ``MBOX_STATUS.PENDING``, and the command runs as an operation in the issue order. When it completes, ``PENDING`` falls and ``MBOX_STATUS`` holds its status, state and direction. Software polls ``MBOX_STATUS``. A write of ``MBOX_COMMAND`` or of a mailbox key register while ``PENDING`` is 1 is refused with SLVERR. The mailbox key's source is the originator for ``INSERT`` and gives the direction for ``LOOKUP``.
+Software writes a connection key into ``MBOX_TENANT``, ``MBOX_PORTS``, ``MBOX_SRC_ADDR`` and ``MBOX_DST_ADDR``, then a command into ``MBOX_COMMAND``. The write sets ``MBOX_STATUS.PENDING``, and the command runs as an operation in the issue order. When it completes, ``PENDING`` falls and ``MBOX_STATUS`` holds its status, state and direction. Software polls ``MBOX_STATUS``. While ``PENDING`` is 1 the other fields still hold the previous command's outcome. A write of ``MBOX_COMMAND`` or of a mailbox key register while ``PENDING`` is 1 is refused with SLVERR. The mailbox key's source is the originator for ``INSERT`` and gives the direction for ``LOOKUP``.
 
 .. list-table::
    :header-rows: 1
@@ -630,12 +630,12 @@ Registers are 32 bits wide at word-aligned byte addresses. Only full-word writes
      - ``LIMIT[t]``
      - RW
      - capacity
-     - Connection limit of tenant t [16:0], at most the capacity ``8 * ROWS_PER_WAY + 32``
+     - Connection limit of tenant t [19:0], at most the capacity ``8 * ROWS_PER_WAY + 32``
    * - 0x1C0 + 4 t
      - ``COUNT[t]``
      - RO
      - 0
-     - Connections of tenant t in the table, live or dead [16:0]
+     - Connections of tenant t in the table, live or dead [19:0]
    * - 0x200
      - ``MBOX_TENANT``
      - RW
@@ -681,7 +681,7 @@ Write rules, each refused with SLVERR:
 - ``MAX_WALK`` of 0.
 - ``TIMEOUT[s]`` with any bit above bit 14 set.
 - ``LIMIT[t]`` above the capacity.
-- ``HASH_KEY0`` or ``HASH_KEY1`` while ``ENABLE`` is 1, while ``CLEAR_BUSY`` or ``PENDING`` is 1, or while any ``COUNT`` is not 0.
+- ``HASH_KEY0`` or ``HASH_KEY1`` while ``ENABLE`` is 1, while ``CLEAR_BUSY`` or ``PENDING`` is 1, or while any ``COUNT`` is not 0. A key taken before ``ENABLE`` fell can still create a connection, so software writes the secret keys only after it has received the result of every key it sent.
 - A mailbox key register or ``MBOX_COMMAND`` while ``PENDING`` is 1, ``MBOX_COMMAND`` while ``CLEAR_BUSY`` is 1, an ``INSERT`` whose state does not suit the protocol, and a ``FLUSH`` of a tenant whose ``FLUSH_PENDING`` bit is set.
 
 Register writes take effect for every key taken on the key port after the write response. Lowering a limit below a tenant's count removes nothing.

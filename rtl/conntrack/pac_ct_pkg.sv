@@ -36,8 +36,8 @@ package pac_ct_pkg;
   localparam int EventQueueDepth = 16;           // events waiting at the port
   localparam int EventStagingDepth = 32;
   localparam int EventsPerOp = SlotsPerOp + 1;   // a scan: two rows and one stash entry
-  localparam int CountWidth = 17;                // connections of one tenant
-  localparam int LimitWidth = 17;
+  localparam int CountWidth = 20;                // connections of one tenant
+  localparam int LimitWidth = 20;
 
   // KEY FIELDS
   localparam int PortWidth = 16;

@@ -78,8 +78,6 @@ module pac_ct_regs
   // SIZES
   localparam int RowsLog2 = $clog2(ROWS_PER_WAY);
   localparam int Capacity = SlotsPerOp * ROWS_PER_WAY + StashEntries;
-  localparam int LimitFieldMax = (1 << LimitWidth) - 1;
-  localparam int LimitReset = Capacity < LimitFieldMax ? Capacity : LimitFieldMax;
   localparam int ScanSumWidth = ScanGapWidth + 1;
   localparam int ScanProductWidth = TickCyclesWidth + ScanPassTicksLog2 + 1;
   localparam int ScanMaintShift = 2;  // 4 * MAINT_GAP
@@ -455,7 +453,7 @@ module pac_ct_regs
   for (genvar tenant = 0; tenant < Tenants; tenant++) begin : g_limit
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        regs_limit[tenant] <= LimitWidth'(LimitReset);
+        regs_limit[tenant] <= LimitWidth'(Capacity);
       end else if (commit_wr1 && write_address_q.name == RegLimit
                    && int'(write_address_q.index) == tenant) begin
         regs_limit[tenant] <= write_data_q[LimitWidth-1:0];

@@ -44,7 +44,6 @@ module pac_ct_regs_checker
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespSlverr = 2'b10;
   localparam int Capacity = SlotsPerOp * ROWS_PER_WAY + StashEntries;
-  localparam int LimitReset = Capacity < (1 << LimitWidth) ? Capacity : (1 << LimitWidth) - 1;
 
   // BYTE ADDRESSES
   localparam logic [AxilAddrWidth-1:0] AddressCtrl = 12'h008;
@@ -198,7 +197,7 @@ module pac_ct_regs_checker
       shadow_maint_gap <= MaintGapWidth'(MaintGapDefault);
       shadow_max_walk <= MaxWalkWidth'(MaxWalkDefault);
       shadow_timeout <= TimeoutReset;
-      shadow_limit <= {Tenants{LimitWidth'(LimitReset)}};
+      shadow_limit <= {Tenants{LimitWidth'(Capacity)}};
       shadow_hash_key <= '0;
     end else begin
       if (accepted_at(AddressCtrl)) shadow_enable <= write_data_seen[0];
