@@ -497,7 +497,7 @@ Software writes a connection key into ``MBOX_TENANT``, ``MBOX_PORTS``, ``MBOX_SR
      - Reads the key's live connection without changing it
      - ``HIT`` with state and direction, or ``MISS``
    * - ``INSERT`` (1)
-     - Creates the connection in ``MBOX_COMMAND.STATE`` with the key's source as originator and the stamp of its tick, by the placement order. If a live connection exists its state and stamp are overwritten.
+     - Creates the connection in ``MBOX_COMMAND.STATE`` with the key's source as originator and the stamp of its tick, by the placement order. If a live connection exists its state and stamp are overwritten and its originator is kept.
      - ``NEW``, ``HIT`` for an overwrite, ``LIMIT`` or ``FULL``
    * - ``DELETE`` (2)
      - Removes the key's connection, live or dead, without an event
@@ -506,12 +506,12 @@ Software writes a connection key into ``MBOX_TENANT``, ``MBOX_PORTS``, ``MBOX_SR
      - Toggles the flush epoch of ``MBOX_TENANT.TENANT``
      - ``HIT``
 
-An ``INSERT`` state must suit the protocol: 0 to 7 for TCP, 8 or 9 for other protocols. Other states are refused with SLVERR. Mailbox commands run while ``ENABLE`` is 0 as well, once the clear is done.
+``MBOX_STATUS.STATE`` and ``REPLY`` follow the rule for key results: for ``HIT`` the connection's state after the command (for ``DELETE`` its last state) and the mailbox key's direction, for ``NEW`` the inserted state and 0, otherwise 15 and 0. A ``FLUSH`` gives 15 and 0. An ``INSERT`` state must suit the protocol: 0 to 7 for TCP, 8 or 9 for other protocols. Other states are refused with SLVERR. Mailbox commands run while ``ENABLE`` is 0 as well, once the clear is done.
 
 Registers
 ---------
 
-Registers are 32 bits wide at word-aligned byte addresses. Only full-word writes are accepted. Reserved bits are ignored on write and read as 0. The block takes one write and one read at a time, and the write address and data may arrive in either order. A write takes effect in the cycle after its write response is sent. A write with ``wstrb`` other than 0xF, a write to a read-only register, a write that breaks a rule below, and any access to an unused or unaligned address get SLVERR. A refused write changes nothing, and a refused read returns 0.
+Registers are 32 bits wide at word-aligned byte addresses. Only full-word writes are accepted. Reserved bits are ignored on write and read as 0. The block takes one write and one read at a time, and the write address and data may arrive in either order. A write takes effect in the cycle after ``bvalid`` rises for its response. A write with ``wstrb`` other than 0xF, a write to a read-only register, a write that breaks a rule below, and any access to an unused or unaligned address get SLVERR. A refused write changes nothing, and a refused read returns 0.
 
 .. list-table::
    :header-rows: 1
