@@ -97,6 +97,16 @@ Commit outputs
 - The scheduler reserves event staging room at issue: nine entries for a ``SCAN``, one for a key with ``create`` set, an ``INSERT`` or a ``MOVE``, none for other ops.
 - ``track_aging_scan_done_cc0`` pulses with the row of every committed ``SCAN``, ``track_cuckoo_move_valid_cc0`` with the outcome of every ``MOVE``, ``track_regs_mailbox_done_cc0`` with the reply of every mailbox op, and ``track_regs_result_valid_cc0`` with the tenant and status of every key.
 
+Decisions by op kind
+--------------------
+
+The view of an op is its two row images and the stash after forwarding. A match is a valid entry with the op's canonical key, and the view never holds two. Keys and mailbox commands decide as the specification states. The other decisions are internal:
+
+- ``MOVE`` (stash entry j, key E, E's rows, victim way and slot): when entry j is empty or holds another key the move is stale and commits nothing. A dead E is removed with its event and its charge released. Otherwise E goes to the lowest free slot of its way-0 row, then of its way-1 row, and entry j and its charge are freed. With both rows full, the victim V at the op's victim way and slot is taken: a dead V is removed with its event and E takes its slot, and a live V swaps with E, so that V sits in entry j under E's charge.
+- ``SCAN`` (row r, stash entry r mod 32): every dead entry of the two rows and of the stash entry is removed with its event, and only rows that lost an entry are written.
+- ``DELETE`` removes a match, live or dead, without an event. ``FLUSH`` commits nothing, since its epoch toggles at issue.
+- Every removal lowers its tenant's count, and a removal from the stash releases the charge of the entry's charge tenant.
+
 Row table
 ---------
 
