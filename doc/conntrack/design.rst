@@ -225,7 +225,7 @@ Notes:
 - A create that reuses a dead stash entry keeps the entry's charge, because the cap applies only to new stash entries.
 - A key or ``INSERT`` that changes neither state nor stamp writes nothing.
 - A ``DELETE`` that removes a live connection replies with its last state and direction. A ``MOVE`` that finds its connection dead removes it and reports ``MovePlaced``.
-- The loop at CT1 runs from the CC0 registers through the view select, the free-slot and free-stash priority, the decision and the image select back to the CC0 registers, with the count compare and update beside it. The stash search fans the CT0 key out to 33 comparators of 300 bits in V6, beside 10 in the track, driven by the table's CT0 register. Neither unit has been through synthesis yet.
+- The loop at CT1 runs from the CC0 registers through the view select, the free-slot and free-stash priority, the decision and the image select back to the CC0 registers, with the count compare and update beside it. The stash search fans the CT0 key out to 33 comparators of 300 bits in V6, beside 10 in the track, driven by the table's CT0 register. Synthesized alone in V6 at the slow corner, with the port budgets of ``syn/pac_unit.sdc``, the track (59,500 cells) and the stash (59,600 cells) meet 2222 ps by the synthesis estimate, and the latest path of each runs from the CT0 op to an expiry term, not through the loop. Neither unit has been placed and routed.
 
 The track checker recomputes the view at CT1 from the rows, the stash flops and the commit of the op ahead with whole-key compares and direct aging, and checks the precomputed match, expiry and flush terms against it. It also checks at most one entry per key in the view, that kept slots of a rewritten row equal what the op read, that each tenant's count changes by exactly the entries of that tenant the commit adds and removes, with no wrap, that a count rises only below the limit, that no tenant passes two charged stash entries with the change of the op ahead included, that a ``MOVE`` writes only its own key into the rows it carries, the result port handshake and that the result queue never overflows. The stash checker checks each charge against the entries charged to the tenant, the use against the occupied entries, at most one entry per key, and that the registered match equals a compare with the flops at CT1.
 
