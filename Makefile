@@ -38,7 +38,7 @@ all: lint test elab
 
 # LINT
 
-lint: $(LINT_TARGETS)
+lint: $(LINT_TARGETS) $(CT_LINT_TARGETS)
 
 $(addprefix lint-verilator-,$(VARIANTS)): lint-verilator-%: rtl/pac_%.f $(MACRO_LIST) $(LINT_WAIVERS_VERILATOR)
 	$(VLT_LINT) --top-module $(TOP) -f $< -f $(MACRO_LIST) $(LINT_WAIVERS_VERILATOR)
@@ -57,7 +57,7 @@ test:
 	bash dv/run_tests.sh
 
 # ELABORATION
-elab: $(ELAB_TARGETS)
+elab: $(ELAB_TARGETS) $(CT_ELAB_TARGETS)
 
 $(ELAB_TARGETS): elab-%: rtl/pac_%.f $(MACRO_LIST)
 	@mkdir -p $(BUILD_DIR)/elab
