@@ -177,7 +177,7 @@ A key held by t is either an ordinary key or a headroom key. With ``occ[t]`` the
 A tenant below its reserve always has budget. The head key of source s and tenant t is admitted as follows:
 
 - When ``head[t] = 0`` and ``budget[t] > 0``, it becomes an ordinary key.
-- Otherwise, when fewer than three headroom keys of any tenant came in on source s, it becomes a headroom key of t and of s.
+- Otherwise, when t held fewer than three headroom keys over all sources at the start of the cycle and fewer than three headroom keys of any tenant came in on source s, it becomes a headroom key of t and of s.
 - Otherwise it waits. Each cycle in which some source's head key of t waits counts in t's ``BACKPRESSURE`` counter.
 
 A headroom key converts to an ordinary key in the first cycle in which its tenant has budget, one key per tenant per cycle, and this frees the headroom entry of its source. When a tenant holds headroom keys of several sources, which of them converts first is free. Conversions are decided before the admission of the same cycle, so a key admitted as ordinary sees the budget left after them. Conversions of tenants at or above their reserve share the free shared entries in tenant order, lowest tenant first, so several of them convert in one cycle only while ``shared_free`` covers them all and ``shared_free`` never falls below 0. While a tenant holds a headroom key, no new key of it becomes ordinary, so conversion always comes before new admission. An entry is held from admission until the key's last pass, not until its result leaves.
@@ -187,7 +187,7 @@ Flow-off and the stop window
 
 ``key_xoff[t]`` is a register. It is high in cycle n + 1 when ``budget[t] - head[t] <= XOFF_LEVEL[t]`` after the admissions, conversions and releases of cycle n, counted with the current ``LIMIT`` and ``RESERVE``. A tenant with no entries therefore never sits in xoff, because ``LIMIT`` and ``RESERVE`` are both above its level.
 
-A sender honours xoff when it starts no key of t in a cycle that follows a cycle in which ``key_xoff[t]`` was high. A key already presented stays on the port until it is taken, as AXI4-Stream requires. This stop window W of one cycle means that after ``key_xoff[t]`` rises each source can still hold T = W + 2 = 3 keys of t (one on the port and two in the slice). The default ``XOFF_LEVEL`` of 3 covers these keys on one source, and the three headroom entries per source take those of a tenant that was sending on several sources, or whose budget was taken by other tenants in the meantime. A sender that honours xoff never stalls its source on a key without budget as long as headroom is free. A sender that ignores xoff can stall its own source, and no isolation is promised for it.
+A sender honours xoff when it starts no key of t in a cycle that follows a cycle in which ``key_xoff[t]`` was high. A key already presented stays on the port until it is taken, as AXI4-Stream requires. This stop window W of one cycle means that after ``key_xoff[t]`` rises each source can still hold T = W + 2 = 3 keys of t (one on the port and two in the slice). The default ``XOFF_LEVEL`` of 3 covers these keys on one source, and the headroom keys take those of a tenant whose budget was taken by other tenants in the meantime. A tenant holds at most three headroom keys over all sources, because its headroom keys count in the residence bound below. A tenant that sends on n sources can have 3n keys in transit, so it needs an ``XOFF_LEVEL`` of at least 3(n - 1), and therefore a ``RESERVE`` of at least 3n - 2, for its three headroom keys to take the rest. A sender that honours xoff at such a level never stalls its source on a key without budget as long as headroom is free. A sender that ignores xoff, or sends on more sources than its level covers, can stall its own sources, and no isolation is promised for it.
 
 Budget cuts
 ^^^^^^^^^^^
@@ -199,15 +199,13 @@ Residence and reorder slots
 
 Results of one source leave in admission order, so every result of a source waits for the oldest key of that source. A key of tenant t is done within
 
-``R(t) = (LIMIT[t] + head[t]) x C x S / WEIGHT[t]``
+``R(t) = (LIMIT[t] + 3) x C x S / WEIGHT[t]``
 
-granted passes after its admission, where C is the longest chain of t (at most 4) and S the sum of the weights of the tenants that hold keys. During that time the other tenants complete at most ``R(t) x (S - WEIGHT[t]) / S`` keys, and at most 128 more keys of the source are in the key buffer, so a source's reorder buffer holds at most
+granted passes after its admission, where 3 is the most headroom keys a tenant can hold, C is the longest chain of t (at most 4) and S the sum of the weights of the tenants that hold keys. During that time the other tenants complete at most ``R(t) x (S - WEIGHT[t]) / S`` keys, and at most 128 more keys of the source are in the key buffer, so a source's reorder buffer holds at most
 
 ``P(t) = R(t) x (S - WEIGHT[t]) / S + 128``
 
-results. At equal weights, a limit of 28, three headroom keys and chains of four rows, P is 1,988, within the 2,048 slots of a source. Each source then keeps admitting keys while its oldest key waits, and a flooding tenant that sends on one source takes no share from its neighbours, whatever the assignment of the other tenants to sources.
-
-A tenant that sends on several sources can hold three headroom keys on each of them, and the bound then passes 2,048 (2,168 for a flooder at limit 28 on two sources, 2,288 at limit 24 on four). Headroom keys exist only while their tenant has no budget, so such peaks need every headroom entry to fill at the moment the tenant's oldest key starts to wait, and the bound does not exclude a short stall of the source in that case.
+results. The bound does not depend on the number of sources a tenant sends on, because its headroom keys are capped over all sources. At equal weights the worst case is a limit of 28 and chains of four rows with all 16 tenants holding keys, where P = 31 x 4 x 15 + 128 = 1,988, within the 2,048 slots of a source. Each source then keeps admitting keys while its oldest key waits, and a flooding tenant takes no share from its neighbours, for every legal ``BUFFER`` setting, whatever the assignment of tenants to sources.
 
 With unequal weights P grows with ``S / WEIGHT[t]``. A tenant of weight 1 among tenants of weight 8 that sends four-row chains can fill its source's reorder buffer, and that source then admits no key, of any tenant, until the oldest key is done. Software that needs isolation on a shared source keeps weights equal or gives slow tenants sources of their own.
 
@@ -702,7 +700,7 @@ Where requests meet
    * - Result port stalled
      - Results wait in the reorder buffers. A source whose ``ROB_SLOTS`` slots are taken stops admitting keys. The pipeline never stalls.
    * - A headroom key of a tenant and a new key of the same tenant, with budget for one
-     - The headroom key converts. The new key takes a headroom entry of its source if one is free, and otherwise waits.
+     - The headroom key converts. The new key takes a headroom entry of its source if one is free and the tenant held fewer than three headroom keys at the start of the cycle, and otherwise waits.
    * - A budget cut and keys in transit
      - xoff follows the cut in the next cycle, admission three cycles later.
    * - ``ERR_STATUS`` clear and a new error in one cycle

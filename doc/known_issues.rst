@@ -16,7 +16,6 @@ Missed targets and limits
 - Capacity: one tenant of 32K V4 rules (16K V6) cannot be placed in 4,096 bucket rows, because replicas, part-filled rows and the free-row reserve also take slots. About 22K to 24K ACL-style V4 rules fit at index width 14, and firewall-style sets of 32K overflow the 64 spill entries. The bucket memory holds 32,768 rule slots (16,384 in V6) as specified.
 - Update slots come at most once every 7 cycles whatever ``UPDATE_GAP`` says, because the update engine holds a command until its slot has passed the bucket stage.
 - Of the insert-rate tests only ``top_insert_rate_v6_s90`` places its base set with chains longer than one row (up to three rows, 1.18 on average), so in V4 inserts into longer chains are measured only by their cost per change in ``top_hitless_saturated_v4_s83``, not by a rate.
-- A tenant that sends on several sources can hold three headroom keys on each, so the residence bound of the specification passes 2,048 reorder slots for such a tenant (2,168 at limit 28 on two sources), and a short stall of its source is not excluded. The fairness tests with the flooder on two and four sources reached full share with peaks of at most about 400 results per source.
 - The register block refuses a reserve sum above 116, but the raise margin already keeps raised reserves at or below 112, so only the unit testbench can reach that rule alone.
 - Both admission flags of the key buffer are low in the first cycle after reset, so in that cycle a tenant below its reserve cannot be admitted. The budget checker allows for that cycle.
 - At the proof size, where a reserve may be 0, keys admitted under reserve 0 in the three cycles before admission sees a raise stay counted as shared after their release, so ``shared_free`` stays lower than it should. This errs on the safe side, and the proof checks the count only against a lower bound. At full size every reserve is at least 4, so the at most three keys of that window are always within it and the count stays exact.
@@ -41,4 +40,4 @@ Testbench limits
 - ``top_wildcard_replicated_*``, ``top_hitless_saturated_*`` and the other tests that lay rules out at fixed MSB positions do not use the builder's key selection.
 - No top-level test places a chain that ends on the last bucket row or catches a wrong choice among the spill table's last four candidates, so planted faults M38 and M40 are caught only by the front and match unit tests.
 - ``top_reserve_raise_headroom_*`` bound the held headroom keys from the port counts and assume that the tenants which honour xoff hold none, which the test does not check.
-- The fairness tests compare the peak reorder occupancy of a tenant sending on four sources with ``ROB_SLOTS`` rather than with the specification's bound, which passes 2,048 for such a tenant.
+- ``top_fairness_headroom_four_sources_*`` see only the ports, so they show that the flooder's budget ran out but not how many headroom keys it held at the peaks. The cap of three headroom keys per tenant is checked by the key-buffer unit tests, the bound checkers and the budget proof.

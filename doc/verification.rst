@@ -242,8 +242,15 @@ it checks against the specification's bound P plus the four keys of the slice an
 - ``top_fairness_flood_shared_v4_s63``: the four-pass flooder shares source 0 with three tenants.
 - ``top_fairness_all_one_source_v4_s101``: all 16 tenants on source 0, the flooder at ``LIMIT`` 28.
 - ``top_fairness_flood_two_sources_v4_s102`` (and ``_v6_s108``), ``top_fairness_flood_four_sources_v4_s103``:
-  the flooder sends on two and on four sources beside neighbours on each. On four sources the peak is
-  compared with ``ROB_SLOTS``, because the bound passes 2,048 for such a tenant.
+  the flooder sends on two and on four sources beside neighbours on each, at ``LIMIT`` 28, with an
+  ``XOFF_LEVEL`` of 3 and 9 that covers the keys in transit on all but one of its sources. The peak of
+  every source is checked against P, and a P that reaches ``ROB_SLOTS`` fails the test.
+- ``top_fairness_headroom_four_sources_v4_s151`` (and ``_v6_s152``): the worst case of P. The flooder
+  sends on all four sources at ``LIMIT`` 28 and ``XOFF_LEVEL`` 9, so the keys still in transit when its
+  budget runs out take its three headroom keys, and the other 15 tenants hold keys at equal weights.
+  They keep ``LIMIT`` = ``RESERVE`` = 5 and never need headroom. The test fails if any source holds a
+  head key back with a reorder slot free, if a peak passes P, or if the flooder's ``key_xoff`` was high
+  in less than a tenth of the window.
 - ``top_fairness_limit_cut_v4_s104`` and ``top_fairness_reserve_raise_v4_s105``: the flooder's limit is
   cut from 24 to 4, and a reserve raised from 4 to 16, in mid-flood.
 - ``top_minimum_tenant_served_v4_s107`` (and ``_v6_s109``): a tenant at ``LIMIT`` and ``RESERVE`` 4 is
@@ -258,7 +265,14 @@ idle tenant, so that several conversions compete for the freed entries in one cy
 testbench completes passes in order at the pipeline's latency, as the key buffer requires.
 ``top_reserve_raise_headroom_v4_s137`` (and ``_v6_s138``) holds headroom keys on three sources and
 writes reserve raises inside and outside the rule of the specification, including one that only the
-count of held headroom keys refuses. ``result_rob_deep_*`` run the reorder buffer at 2,048 slots with wrap-around, full sources and all
+count of held headroom keys refuses. The holders' headroom keys are bounded from the port counts.
+The runners on the fourth source honour xoff, and the test checks that none of them ever has more
+keys taken and not answered than its ``LIMIT``. Their ``LIMIT`` equals their ``RESERVE``, so a runner
+takes its first headroom key only with ``LIMIT`` ordinary keys held, and the check shows that the
+runners hold none. The port counts also include keys in the slice and results not yet sent, and
+reach 10 for a runner at ``LIMIT`` 8, so the runners keep ``LIMIT`` and ``RESERVE`` at 12 with an
+``XOFF_LEVEL`` of 7, where xoff rises at five keys held as it does at the defaults.
+``result_rob_deep_*`` run the reorder buffer at 2,048 slots with wrap-around, full sources and all
 four sources at once.
 
 Formal proofs
@@ -346,6 +360,7 @@ Key buffer     covers: free list, refill pop, recirculate and pop           reac
 Key budget     counts, flags, settings copies and room tables against the    bounded, 5 cycles       50 s
                shadow counts
 Key budget     headroom keys of each source within its headroom entries,    unbounded, k = 1        33 s
+               headroom keys of each tenant within three over all sources,
                source counts and headroom flags
 Key budget     ordinary keys rise only within the limit of three cycles     unbounded, k = 1        34 s
                ago, no ordinary admission while a headroom key is held
@@ -506,3 +521,22 @@ priority, one index below it and one above. The points count these events:
 - A reset point is a reset asserted while its port has a transfer under way. A register access is
   under way from its first handshake or offer until its response is taken, and an update command
   from its first beat to its last.
+
+Planted faults
+--------------
+
+The planted faults, their table and the rules of ``make mutants`` are given in
+``dv/mutants/README.rst``. Rows M38 and M40 name the front and match unit tests. We also ran them
+against top-level tests, with the row's test changed in a copy of the table, and these tests kill
+them in both variants:
+
+- ``top_chain_last_row_v4_s171`` and ``_v6_s172`` kill M38. Every index entry of the tenant points
+  at a chain of one to four rows that ends on row ``BUCKET_ROWS - 1``, so every ``INDEX_WRITE`` has
+  ``pointer + length = BUCKET_ROWS``. Each probe key walks its whole chain and is decided by the last
+  row and the spill, and the ``PASS`` counter must equal the passes of the walks. Under M38 every key
+  of the tenant returned ERROR.
+- ``top_spill_last_four_v4_s173`` and ``_v6_s174`` kill M40. Four spill rules of one tenant, in two
+  pairs of equal priority, sit in entries 60 to 63, then there in reverse order, then in entries 12,
+  29, 46 and 63. Keys match every subset of them beside bucket rules above, between and below their
+  priorities, and the other entries hold rules of another tenant or rules that never match. Under
+  M40 the spill hits of those entries were lost, and the spill table's bound checker failed as well.

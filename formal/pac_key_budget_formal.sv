@@ -101,6 +101,7 @@ module pac_key_budget_formal
   logic [    Tenants-1:0] ig_kb_tenant_push_ig1;
   logic [    Tenants-1:0] kb_ig_ordinary_ok;
   logic [    Sources-1:0] kb_ig_headroom_free;
+  logic [    Tenants-1:0] kb_ig_headroom_ok;
   logic [    Tenants-1:0] key_xoff;
   logic [    Tenants-1:0] kb_regs_empty;
   logic [BudgetWidth-1:0] kb_regs_shared_free;
@@ -124,6 +125,7 @@ module pac_key_budget_formal
       .release_headroom_rb0 (release_headroom_rb0),
       .kb_ig_ordinary_ok    (kb_ig_ordinary_ok),
       .kb_ig_headroom_free  (kb_ig_headroom_free),
+      .kb_ig_headroom_ok    (kb_ig_headroom_ok),
       .key_xoff             (key_xoff),
       .kb_regs_empty        (kb_regs_empty),
       .kb_regs_shared_free  (kb_regs_shared_free),
@@ -244,7 +246,8 @@ module pac_key_budget_formal
       m_push_ordinary :
       assume (!push_ig1 || push_headroom_ig1 || kb_ig_ordinary_ok[push_tenant_ig1]);
       m_push_headroom :
-      assume (!push_ig1 || !push_headroom_ig1 || kb_ig_headroom_free[push_source_ig1]);
+      assume (!push_ig1 || !push_headroom_ig1 || (kb_ig_headroom_free[push_source_ig1]
+          && kb_ig_headroom_ok[push_tenant_ig1]));
       m_release_held :
       assume (!release_rb0 || (release_headroom_rb0
           ? came_headroom[tenant_rb0][source_rb0] != '0 : came_ordinary[tenant_rb0] != '0));
@@ -436,7 +439,8 @@ module pac_key_budget_formal
 
   always_comb begin
     if (rst_n && !flags_valid) begin
-      i_flags_reset : assert (kb_ig_headroom_free == '0 && kb_ig_ordinary_ok == '0);
+      i_flags_reset :
+      assert (kb_ig_headroom_free == '0 && kb_ig_headroom_ok == '0 && kb_ig_ordinary_ok == '0);
     end
     if (rst_n) begin
       i_sum_headroom_held : assert (sum_t'(kb_regs_headroom_held) == headroom_all);
@@ -451,6 +455,19 @@ module pac_key_budget_formal
         i_sum_headroom_free :
         assert (kb_ig_headroom_free[source]
             == (headroom_by_source[source] < sum_t'(HeadroomPerSource)));
+      end
+    end
+  end
+
+  for (genvar tenant = 0; tenant < Tenants; tenant++) begin : g_tenant_flag
+    always_comb begin
+      if (rst_n) begin
+        a_sum_headroom_tenant : assert (headroom_by_tenant[tenant] <= sum_t'(HeadroomPerTenant));
+      end
+      if (flags_valid) begin
+        i_sum_headroom_ok :
+        assert (kb_ig_headroom_ok[tenant]
+            == (headroom_by_tenant[tenant] < sum_t'(HeadroomPerTenant)));
       end
     end
   end

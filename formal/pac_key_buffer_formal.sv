@@ -38,6 +38,7 @@ module pac_key_buffer_formal
   logic            [    Tenants-1:0] ig_kb_tenant_push_ig1;
   logic            [    Tenants-1:0] kb_ig_ordinary_ok;
   logic            [    Sources-1:0] kb_ig_headroom_free;
+  logic            [    Tenants-1:0] kb_ig_headroom_ok;
   logic            [    Tenants-1:0] key_xoff;
   logic            [    Tenants-1:0] kb_sched_ready_nonempty;
   logic            [    Tenants-1:0] kb_sched_wait_nonempty;
@@ -65,6 +66,7 @@ module pac_key_buffer_formal
       .ig_kb_headroom_ig1        (ig_kb_headroom_ig1),
       .kb_ig_ordinary_ok         (kb_ig_ordinary_ok),
       .kb_ig_headroom_free       (kb_ig_headroom_free),
+      .kb_ig_headroom_ok         (kb_ig_headroom_ok),
       .key_xoff                  (key_xoff),
       .kb_sched_ready_nonempty   (kb_sched_ready_nonempty),
       .kb_sched_wait_nonempty    (kb_sched_wait_nonempty),
@@ -188,7 +190,8 @@ module pac_key_buffer_formal
       m_push_ordinary :
       assume (!push || ig_kb_headroom_ig1 || kb_ig_ordinary_ok[push_tenant]);
       m_push_headroom :
-      assume (!push || !ig_kb_headroom_ig1 || kb_ig_headroom_free[ig_kb_key_ig1.source]);
+      assume (!push || !ig_kb_headroom_ig1 || (kb_ig_headroom_free[ig_kb_key_ig1.source]
+          && kb_ig_headroom_ok[push_tenant]));
     end
   end
 

@@ -9,6 +9,7 @@ module pac_ingress
     input  logic            [    Sources-1:0][KeyTdataWidth-1:0] key_tdata,
     input  logic            [    Tenants-1:0]                    kb_ig_ordinary_ok,
     input  logic            [    Sources-1:0]                    kb_ig_headroom_free,
+    input  logic            [    Tenants-1:0]                    kb_ig_headroom_ok,
     input  logic            [    Sources-1:0]                    rob_ig_full,
     input  logic            [    Sources-1:0][ RobSlotWidth-1:0] rob_ig_tail,
     output logic                                                 ig_kb_push_ig1,
@@ -63,10 +64,11 @@ module pac_ingress
   end
 
   // ADMISSION
-  // A head key is admissible when its tenant can take an ordinary entry or its
-  // source has a free headroom entry. The one-hot push to the key buffer is a
-  // single select after the grant.
+  // A head key is admissible when its tenant can take an ordinary entry, or its
+  // source has a free headroom entry and its tenant room for another headroom key.
+  // The one-hot push to the key buffer is a single select after the grant.
   logic [Sources-1:0] head_ordinary_ig1;
+  logic [Sources-1:0] head_headroom_ig1;
   logic [Sources-1:0] head_blocked_ig1;
   logic [Sources-1:0] admissible_ig1;
   logic [Sources-1:0] grant_ig1;
@@ -74,10 +76,12 @@ module pac_ingress
 
   for (genvar source = 0; source < Sources; source++) begin : g_admit
     assign head_ordinary_ig1[source] = (head_tenant_ig1[source] & kb_ig_ordinary_ok) != '0;
+    assign head_headroom_ig1[source] = kb_ig_headroom_free[source]
+        && (head_tenant_ig1[source] & kb_ig_headroom_ok) != '0;
     assign head_blocked_ig1[source] = head_valid_ig1[source] && !head_ordinary_ig1[source]
-        && !kb_ig_headroom_free[source];
+        && !head_headroom_ig1[source];
     assign admissible_ig1[source] = head_valid_ig1[source] && !rob_ig_full[source]
-        && (head_ordinary_ig1[source] || kb_ig_headroom_free[source]);
+        && (head_ordinary_ig1[source] || head_headroom_ig1[source]);
   end
 
   pac_rr_arbiter #(

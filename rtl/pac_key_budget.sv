@@ -16,6 +16,7 @@ module pac_key_budget
     input logic release_headroom_rb0,  // the released key came in as a headroom key
     output logic [Tenants-1:0] kb_ig_ordinary_ok,
     output logic [Sources-1:0] kb_ig_headroom_free,
+    output logic [Tenants-1:0] kb_ig_headroom_ok,
     output logic [Tenants-1:0] key_xoff,
     output logic [Tenants-1:0] kb_regs_empty,
     output logic [BudgetWidth-1:0] kb_regs_shared_free,
@@ -528,6 +529,22 @@ module pac_key_budget
     end
   end
 
+  // A tenant takes a headroom key only while it holds fewer than HeadroomPerTenant
+  // over all sources. The count comes from the registers, and the keys leaving and
+  // the push move the threshold.
+  logic [Tenants-1:0] headroom_ok_next;
+
+  always_comb begin
+    for (int tenant = 0; tenant < Tenants; tenant++) begin
+      logic [HeadroomTotalWidth-1:0] headroom_room;
+      headroom_room = HeadroomTotalWidth'(HeadroomPerTenant)
+          + HeadroomTotalWidth'(headroom_leaving[tenant]);
+      headroom_ok_next[tenant] = push_headroom[tenant]
+          ? headroom_total_q[tenant] + HeadroomTotalWidth'(1) < headroom_room
+          : headroom_total_q[tenant] < headroom_room;
+    end
+  end
+
   // NEXT FLAGS
   logic [  Tenants-1:0]                  convert_next;
   logic [  Tenants-1:0][SourceWidth-1:0] convert_source_next;
@@ -658,6 +675,7 @@ module pac_key_budget
     if (!rst_n) begin
       kb_ig_ordinary_ok     <= '0;
       kb_ig_headroom_free   <= '0;
+      kb_ig_headroom_ok     <= '0;
       key_xoff              <= '0;
       kb_regs_empty         <= '1;
       kb_regs_shared_free   <= BudgetWidth'(ReserveSumMax - Tenants * DefaultReserve);
@@ -665,6 +683,7 @@ module pac_key_budget
     end else begin
       kb_ig_ordinary_ok     <= ordinary_ok_next;
       kb_ig_headroom_free   <= headroom_free_next;
+      kb_ig_headroom_ok     <= headroom_ok_next;
       key_xoff              <= xoff_next;
       kb_regs_empty         <= empty_next;
       kb_regs_shared_free   <= shared_take ? shared_free_taken : shared_free_stay;

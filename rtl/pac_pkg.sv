@@ -112,6 +112,7 @@ package pac_pkg;
   localparam int HeadroomPerSource = TransitKeys;
 `endif
   localparam int HeadroomEntries = Sources * HeadroomPerSource;
+  localparam int HeadroomPerTenant = HeadroomPerSource;  // over all sources, bounds the residence
   localparam int ReserveSumMax = Entries - HeadroomEntries;
   localparam int BudgetCutDelay = TransitKeys;  // cycles before a budget cut reaches admission
   localparam int ReserveRaiseMargin = TransitKeys + 1;

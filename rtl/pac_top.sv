@@ -78,6 +78,7 @@ module pac_top
   logic                                  ig_kb_headroom_ig1;
   logic            [Tenants-1:0]         kb_ig_ordinary_ok;
   logic            [Sources-1:0]         kb_ig_headroom_free;
+  logic            [Tenants-1:0]         kb_ig_headroom_ok;
   logic                                  ig_rob_alloc_ig1;
   logic            [SourceWidth-1:0]     ig_rob_source_ig1;
   logic            [Sources-1:0]         rob_ig_full;
@@ -130,6 +131,7 @@ module pac_top
     .key_tdata            (key_tdata),
     .kb_ig_ordinary_ok    (kb_ig_ordinary_ok),
     .kb_ig_headroom_free  (kb_ig_headroom_free),
+    .kb_ig_headroom_ok    (kb_ig_headroom_ok),
     .rob_ig_full          (rob_ig_full),
     .rob_ig_tail          (rob_ig_tail),
     .ig_kb_push_ig1       (ig_kb_push_ig1),
@@ -153,6 +155,7 @@ module pac_top
     .ig_kb_headroom_ig1        (ig_kb_headroom_ig1),
     .kb_ig_ordinary_ok         (kb_ig_ordinary_ok),
     .kb_ig_headroom_free       (kb_ig_headroom_free),
+    .kb_ig_headroom_ok         (kb_ig_headroom_ok),
     .key_xoff                  (key_xoff),
     .kb_sched_ready_nonempty   (kb_sched_ready_nonempty),
     .kb_sched_wait_nonempty    (kb_sched_wait_nonempty),

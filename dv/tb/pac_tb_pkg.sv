@@ -35,6 +35,7 @@ package pac_tb_pkg;
 
   // KEY BUFFER AND REORDER SLOTS
   localparam int HeadroomPerSource = 3;
+  localparam int HeadroomPerTenant = 3;  // over all sources
   localparam int HeadroomEntries = SourceCount * HeadroomPerSource;
   localparam int OrdinaryEntries = BufferEntries - HeadroomEntries;  // reserves and the shared pool
   localparam int StopWindow = 1;

@@ -3,6 +3,7 @@
       "fairness_all_one_source",
       "fairness_flood_two_sources",
       "fairness_flood_four_sources",
+      "fairness_headroom_four_sources",
       "fairness_limit_cut",
       "fairness_reserve_raise",
       "weight_one_flooder",
@@ -144,8 +145,10 @@
     flood_run("fairness_all_one_source", 0);
   endtask
 
-  // FLOODER ON SEVERAL SOURCES
-  // Tenant t > 0 sends on source t % 4, so the flooder has neighbours on every source it uses.
+  // FLOODER ON SEVERAL SOURCES, LIMIT 28
+  // Tenant t > 0 sends on source t % 4, so the flooder has neighbours on every source it uses. Its
+  // XOFF_LEVEL covers the keys in transit on all but one of its sources, and the reorder peaks are
+  // judged against P.
   task automatic test_fairness_flood_sources(int sources);
     int weight[TenantCount];
     int mask[TenantCount];
@@ -156,7 +159,43 @@
     foreach (mask[t]) mask[t] = 1 << (t % SourceCount);
     mask[0] = (1 << sources) - 1;
     flood_plan(0, weight, mask);
+    set_buffer(0, LimitMax, TransitKeys * (sources - 1) + 1, TransitKeys * (sources - 1));
+    occupancy_strict = 1'b1;
     flood_run(name, 0);
+  endtask
+
+  longint flooder_xoff_cycles = 0;
+
+  always @(posedge clk) if (traffic_measuring && key_xoff[0]) flooder_xoff_cycles++;
+
+  // WORST CASE OF THE RESIDENCE BOUND
+  // The flooder sends four-pass keys on all four sources at LIMIT 28 with XOFF_LEVEL 9, so when its
+  // budget runs out the keys still in transit fill its three headroom keys. Tenants 1 to 15 keep
+  // LIMIT = RESERVE = 5 on one source each and never need headroom, and the 31 shared entries cover
+  // the flooder's limit, so every head key finds budget or headroom and no source may hold one back.
+  // All 16 tenants hold keys at equal weights, which gives P its largest value.
+  task automatic test_fairness_headroom_four_sources();
+    int weight[TenantCount];
+    int mask[TenantCount];
+    string name;
+    watchdog(1500000);
+    name = "fairness_headroom_four_sources";
+    foreach (weight[t]) weight[t] = 1;
+    foreach (mask[t]) mask[t] = 1 << (t % SourceCount);
+    mask[0] = (1 << SourceCount) - 1;
+    flood_plan(0, weight, mask);
+    set_buffer(0, LimitMax, 3 * TransitKeys + 1, 3 * TransitKeys);
+    /*verilator unroll_disable*/
+    for (int t = 1; t < TenantCount; t++) set_buffer(t, 5, 5, DefaultXoffLevel);
+    foreach (stall_guard[s]) stall_guard[s] = 1'b1;
+    occupancy_strict = 1'b1;
+    flooder_xoff_cycles = 0;
+    flood_run(name, 0);
+    $display("%s: the flooder had key_xoff high in %0d cycles of the window", name, flooder_xoff_cycles);
+    check(flooder_xoff_cycles >= longint'(FloodWindow) / 10, $sformatf(
+          "%s: the flooder had key_xoff high in only %0d cycles, so its budget did not run out", name,
+          flooder_xoff_cycles));
+    check(stall_errors == 0, $sformatf("%s: a source held a head key back %0d times", name, stall_errors));
   endtask
 
   // FLOODER LIMIT CUT FROM 24 TO 4 IN MID-FLOOD
@@ -415,6 +454,14 @@
     wait (started);
     if (test_name == "fairness_flood_four_sources") begin
       test_fairness_flood_sources(4);
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (test_name == "fairness_headroom_four_sources") begin
+      test_fairness_headroom_four_sources();
       finish_test();
     end
   end

@@ -404,9 +404,10 @@
   // REORDER OCCUPANCY
   // P(t) of the residence budget: a key of t is done within (LIMIT + head) x C x S / WEIGHT granted
   // passes, the other tenants complete at most that times (S - WEIGHT) / S keys meanwhile, and up to
-  // BufferEntries more keys of the source can wait in the key buffer. head is three per source the
-  // tenant sends on, S counts every tenant with traffic, and C is the longest chain of the layout. At
-  // the ports a source can also hold keys in its slice and results in the output stage.
+  // BufferEntries more keys of the source can wait in the key buffer. head is the most headroom keys a
+  // tenant can hold over all its sources, S counts every tenant with traffic, and C is the longest chain
+  // of the layout. At the ports a source can also hold keys in its slice and results in the output stage.
+  // A test that sets occupancy_strict fails where P reaches the slot count.
   function automatic bit has_traffic(int tenant);
     return traffic_source_mask[tenant] != 0 && (traffic_backlog[tenant] > 0 || traffic_cap[tenant] > 0);
   endfunction
@@ -419,10 +420,18 @@
     return weight_sum;
   endfunction
 
+  bit occupancy_strict = 1'b0;
+
+  function automatic int headroom_most(int tenant);
+    int by_source;
+    by_source = HeadroomPerSource * $countones(4'(traffic_source_mask[tenant]));
+    return by_source < HeadroomPerTenant ? by_source : HeadroomPerTenant;
+  endfunction
+
   function automatic real reorder_bound(int tenant, int weight_sum);
     int head;
     real residence;
-    head = HeadroomPerSource * $countones(4'(traffic_source_mask[tenant]));
+    head = headroom_most(tenant);
     residence = real'((traffic_limit_max[tenant] + head) * traffic_layout[tenant].largest_chain) * real'(weight_sum) /
         real'(traffic_weight[tenant]);
     return residence * real'(weight_sum - traffic_weight[tenant]) / real'(weight_sum) + real'(BufferEntries);
@@ -459,10 +468,12 @@
       ports_bound = longint'($floor(bound)) + PortStages;
       $display("%s: source %0d peak reorder occupancy %0d keys (taken less answered), P %0.1f from tenant %0d (LIMIT %0d, %0d headroom, chain %0d, WEIGHT %0d), %0d at the ports",
                name, s, source_outstanding_max[s], bound, bound_tenant, traffic_limit_max[bound_tenant],
-               HeadroomPerSource * $countones(4'(traffic_source_mask[bound_tenant])),
+               headroom_most(bound_tenant),
                traffic_layout[bound_tenant].largest_chain, traffic_weight[bound_tenant], ports_bound);
       if (bound >= real'(RobSlots)) begin
         $display("%s: source %0d: P exceeds the %0d reorder slots, so the bound is the slot count", name, s, RobSlots);
+        check(!occupancy_strict, $sformatf("%s: source %0d: P of %0.1f is not within the %0d reorder slots", name, s,
+                                           bound, RobSlots));
         ports_bound = RobSlotCount + PortStages;
       end
       check(source_outstanding_max[s] <= ports_bound, $sformatf(
@@ -526,7 +537,7 @@
   int     model_reserve    [TenantCount];
   int     model_level      [TenantCount];
   int     model_release_lag[TenantCount];
-  int     model_head_max   [TenantCount];  // headroom keys a tenant can hold, three per source it uses
+  int     model_head_max   [TenantCount];  // headroom keys a tenant can hold over the sources it uses
   bit     model_on = 1'b0;
   int     model_step = 0;
 
@@ -785,7 +796,7 @@
       backpressure_lo[t] = 0;
       backpressure_hi[t] = 0;
       occupancy_lo_max[t] = 0;
-      model_head_max[t] = HeadroomPerSource * $countones(4'(traffic_source_mask[t]));
+      model_head_max[t] = headroom_most(t);
     end
     /*verilator unroll_disable*/
     for (int s = 0; s < SourceCount; s++) model_recent[s] = '{-1, -1};

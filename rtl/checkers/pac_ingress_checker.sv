@@ -9,6 +9,7 @@ module pac_ingress_checker
     input logic            [    Sources-1:0][KeyTdataWidth-1:0] key_tdata,
     input logic            [    Tenants-1:0]                    kb_ig_ordinary_ok,
     input logic            [    Sources-1:0]                    kb_ig_headroom_free,
+    input logic            [    Tenants-1:0]                    kb_ig_headroom_ok,
     input logic            [    Sources-1:0]                    rob_ig_full,
     input logic            [    Sources-1:0][ RobSlotWidth-1:0] rob_ig_tail,
     input logic                                                 ig_kb_push_ig1,
@@ -53,16 +54,19 @@ module pac_ingress_checker
   else $error("push with grant %b for source %0d", grant_ig1, winner_source);
 
   // A head key is admitted as an ordinary key when its tenant may take one, and
-  // otherwise into a free headroom entry of its source.
+  // otherwise into a free headroom entry of its source while its tenant has room
+  // for another headroom key.
   logic [TenantWidth-1:0] winner_tenant;
   logic                   winner_ordinary;
+  logic                   winner_headroom;
 
   assign winner_tenant   = ig_kb_key_ig1.key.tenant;
   assign winner_ordinary = kb_ig_ordinary_ok[winner_tenant];
+  assign winner_headroom = kb_ig_headroom_free[winner_source] && kb_ig_headroom_ok[winner_tenant];
 
   a_push_admissible :
   assert property (ig_kb_push_ig1 |-> head_valid_ig1[winner_source] && !rob_ig_full[winner_source]
-      && (winner_ordinary || kb_ig_headroom_free[winner_source]))
+      && (winner_ordinary || winner_headroom))
   else
     $error(
         "key of tenant %0d from source %0d pushed without budget, headroom or slot",
@@ -117,7 +121,7 @@ module pac_ingress_checker
     logic blocked;
 
     assign blocked = head_valid_ig1[source] && !kb_ig_ordinary_ok[head_key_ig1[source].tenant]
-        && !kb_ig_headroom_free[source];
+        && !(kb_ig_headroom_free[source] && kb_ig_headroom_ok[head_key_ig1[source].tenant]);
 
     a_stall_counted :
     assert property (blocked |-> ig_regs_stall[head_key_ig1[source].tenant])
@@ -142,7 +146,8 @@ module pac_ingress_checker
     stall_cause = '0;
     for (int source = 0; source < Sources; source++) begin
       if (head_valid_ig1[source] && !kb_ig_ordinary_ok[head_key_ig1[source].tenant]
-          && !kb_ig_headroom_free[source]) begin
+          && !(kb_ig_headroom_free[source] && kb_ig_headroom_ok[head_key_ig1[source].tenant]))
+      begin
         stall_cause[head_key_ig1[source].tenant] = 1'b1;
       end
     end

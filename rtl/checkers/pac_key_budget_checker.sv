@@ -225,6 +225,19 @@ module pac_key_budget_checker
     assert property (convert_q[tenant] |-> headroom_q[tenant][convert_source_q[tenant]] != '0)
     else $error("tenant %0d converts without a headroom key", tenant);
 
+    int headroom_of_tenant;
+
+    always_comb begin
+      headroom_of_tenant = 0;
+      for (int source = 0; source < Sources; source++) begin
+        headroom_of_tenant += int'(headroom_q[tenant][source]);
+      end
+    end
+
+    a_tenant_headroom_bound :
+    assert property (headroom_of_tenant <= HeadroomPerTenant)
+    else $error("tenant %0d holds %0d headroom keys", tenant, headroom_of_tenant);
+
     a_occupancy_bound :
     assert property (int'(occupancy_q[tenant]) <= LimitMax)
     else $error("tenant %0d holds %0d ordinary keys", tenant, occupancy_q[tenant]);

@@ -11,6 +11,7 @@ module pac_key_buffer_checker
     input logic ig_kb_headroom_ig1,
     input logic [Tenants-1:0] kb_ig_ordinary_ok,
     input logic [Sources-1:0] kb_ig_headroom_free,
+    input logic [Tenants-1:0] kb_ig_headroom_ok,
     input logic [Tenants-1:0] key_xoff,
     input logic [Tenants-1:0] kb_sched_ready_nonempty,
     input logic [Tenants-1:0] kb_sched_wait_nonempty,
@@ -504,6 +505,27 @@ module pac_key_buffer_checker
     assert property (push_ordinary |-> ordinary_expected[tenant])
     else $error("ordinary key of tenant %0d admitted without budget", tenant);
 
+    a_headroom_per_tenant :
+    assert property (headroom_total[tenant]
+        <= (HeadroomWidth + SourceWidth)'(HeadroomPerTenant))
+    else $error("tenant %0d holds %0d headroom keys", tenant, headroom_total[tenant]);
+
+    a_headroom_ok_exact :
+    assert property (active_prev |-> kb_ig_headroom_ok[tenant]
+        == (headroom_total[tenant] < (HeadroomWidth + SourceWidth)'(HeadroomPerTenant)))
+    else
+      $error(
+          "tenant %0d headroom flag %b with %0d headroom keys",
+          tenant,
+          kb_ig_headroom_ok[tenant],
+          headroom_total[tenant]
+      );
+
+    a_headroom_push_tenant_room :
+    assert property (push_headroom
+        |-> headroom_total[tenant] < (HeadroomWidth + SourceWidth)'(HeadroomPerTenant))
+    else $error("headroom key of tenant %0d pushed with its headroom keys taken", tenant);
+
     a_headroom_only_without_budget :
     assert property (push_headroom |-> !ordinary_expected[tenant])
     else $error("key of tenant %0d taken into headroom with budget", tenant);
@@ -671,7 +693,7 @@ module pac_key_buffer_checker
   // time zero reaches the flops only at the first clock edge in simulation.
   a_quiet_in_reset :
   assert property (disable iff (1'b0) !rst_n ##1 !rst_n |-> key_xoff == '0
-      && kb_ig_ordinary_ok == '0 && kb_ig_headroom_free == '0)
+      && kb_ig_ordinary_ok == '0 && kb_ig_headroom_free == '0 && kb_ig_headroom_ok == '0)
   else $error("xoff or admission flags high in reset");
 
 endmodule

@@ -120,6 +120,7 @@ module tb_key_buffer;
   logic                                                 ig_kb_headroom_ig1;
   logic            [    Tenants-1:0]                    kb_ig_ordinary_ok;
   logic            [    Sources-1:0]                    kb_ig_headroom_free;
+  logic            [    Tenants-1:0]                    kb_ig_headroom_ok;
   logic                                                 ig_rob_alloc_ig1;
   logic            [SourceWidth-1:0]                    ig_rob_source_ig1;
   logic            [    Sources-1:0]                    rob_ig_full;
@@ -145,6 +146,7 @@ module tb_key_buffer;
       .key_tdata            (key_tdata),
       .kb_ig_ordinary_ok    (kb_ig_ordinary_ok),
       .kb_ig_headroom_free  (kb_ig_headroom_free),
+      .kb_ig_headroom_ok    (kb_ig_headroom_ok),
       .rob_ig_full          (rob_ig_full),
       .rob_ig_tail          (rob_ig_tail),
       .ig_kb_push_ig1       (ig_kb_push_ig1),
@@ -167,6 +169,7 @@ module tb_key_buffer;
       .ig_kb_headroom_ig1        (ig_kb_headroom_ig1),
       .kb_ig_ordinary_ok         (kb_ig_ordinary_ok),
       .kb_ig_headroom_free       (kb_ig_headroom_free),
+      .kb_ig_headroom_ok         (kb_ig_headroom_ok),
       .key_xoff                  (key_xoff),
       .kb_sched_ready_nonempty   (kb_sched_ready_nonempty),
       .kb_sched_wait_nonempty    (kb_sched_wait_nonempty),
@@ -266,6 +269,7 @@ module tb_key_buffer;
   int convert_source_ref[Tenants];
   bit ordinary_ref[Tenants];
   bit headroom_free_ref[Sources];
+  bit headroom_ok_ref[Tenants];
   int shared_free_admit;
 
   // Events driven in this cycle
@@ -308,6 +312,7 @@ module tb_key_buffer;
   longint cover_conversion_release;
   longint cover_headroom_release;
   longint cover_source_headroom_full;
+  longint cover_tenant_headroom_full;
 
   // CHECK REPORTING
   task automatic fail(input string message);
@@ -430,6 +435,12 @@ module tb_key_buffer;
     for (int tenant = 0; tenant < Tenants; tenant++) begin
       ordinary_ref[tenant] = headroom_of(tenant) == 0 &&
           budget_of(cfg[tenant], ordinary[tenant], shared_free) > 0;
+    end
+    for (int tenant = 0; tenant < Tenants; tenant++) begin
+      headroom_ok_ref[tenant] = headroom_of(tenant) < HeadroomPerTenant;
+      if (!headroom_ok_ref[tenant]) begin
+        cover_tenant_headroom_full++;
+      end
     end
     for (int source = 0; source < Sources; source++) begin
       headroom_free_ref[source] = source_headroom(source) < HeadroomPerSource;
@@ -676,6 +687,10 @@ module tb_key_buffer;
     for (int tenant = 0; tenant < Tenants; tenant++) begin
       expect_xoff = active && budget_of(now[tenant], ordinary[tenant], shared_free_now) -
           headroom_of(tenant) <= int'(now[tenant].xoff_level);
+      if (kb_ig_headroom_ok[tenant] != (active && headroom_ok_ref[tenant])) begin
+        fail($sformatf("tenant %0d headroom flag %b with %0d headroom keys", tenant,
+                       kb_ig_headroom_ok[tenant], headroom_of(tenant)));
+      end
       if (kb_ig_ordinary_ok[tenant] != (active && ordinary_ref[tenant])) begin
         fail($sformatf(
              "tenant %0d ordinary flag %b (ordinary %0d, headroom %0d, limit %0d, reserve %0d, free shared %0d)",
@@ -801,9 +816,10 @@ module tb_key_buffer;
       if (accepted[source].size() > 0) begin
         tenant = int'(accepted[source][0].tenant);
         ordinary_head = cycles_since_reset > 0 && ordinary_ref[tenant];
-        if (!ordinary_head && !(cycles_since_reset > 0 && headroom_free_ref[source])) begin
+        if (!ordinary_head && !(cycles_since_reset > 0 && headroom_free_ref[source]
+            && headroom_ok_ref[tenant])) begin
           stall[tenant] = 1'b1;
-          if (!headroom_free_ref[source]) begin
+          if (!headroom_free_ref[source] || !headroom_ok_ref[tenant]) begin
             cover_headroom_stall++;
           end
         end else if (!rob_ig_full[source]) begin
@@ -1058,7 +1074,7 @@ module tb_key_buffer;
     #SampleDelay;
     if (!rst_n) begin
       if (key_tready != '0 || key_xoff != '0 || kb_ig_ordinary_ok != '0
-          || kb_ig_headroom_free != '0 || ig_kb_push_ig1) begin
+          || kb_ig_headroom_free != '0 || kb_ig_headroom_ok != '0 || ig_kb_push_ig1) begin
         fail("ports active in reset");
       end
       reset_model();
@@ -1308,6 +1324,7 @@ module tb_key_buffer;
     require("headroom admission", cover_headroom_push);
     require("headroom admission behind a headroom key", cover_headroom_push_with_budget);
     require("source headroom taken", cover_source_headroom_full);
+    require("tenant headroom keys taken", cover_tenant_headroom_full);
     require("conversion", cover_conversion);
     require("conversions of several tenants", cover_conversions_together);
     require("conversion short of shared entries", cover_conversion_contended);

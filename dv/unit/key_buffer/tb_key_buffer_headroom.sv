@@ -166,6 +166,7 @@ module tb_key_buffer_headroom;
   // ADMISSION RULES
   localparam int BufferEntries = 128;
   localparam int HeadroomPerSourceRule = 3;
+  localparam int HeadroomPerTenantRule = 3;  // over all sources
   localparam int OrdinaryEntries = BufferEntries - Sources * HeadroomPerSourceRule;
   localparam int CutDelay = 3;  // cycles from a BUFFER change to admission
   localparam int RaiseMargin = 4;
@@ -188,6 +189,7 @@ module tb_key_buffer_headroom;
   logic                                                 ig_kb_headroom_ig1;
   logic            [    Tenants-1:0]                    kb_ig_ordinary_ok;
   logic            [    Sources-1:0]                    kb_ig_headroom_free;
+  logic            [    Tenants-1:0]                    kb_ig_headroom_ok;
   logic                                                 ig_rob_alloc_ig1;
   logic            [SourceWidth-1:0]                    ig_rob_source_ig1;
   logic            [    Sources-1:0]                    rob_ig_full;
@@ -211,6 +213,7 @@ module tb_key_buffer_headroom;
       .key_tdata            (key_tdata),
       .kb_ig_ordinary_ok    (kb_ig_ordinary_ok),
       .kb_ig_headroom_free  (kb_ig_headroom_free),
+      .kb_ig_headroom_ok    (kb_ig_headroom_ok),
       .rob_ig_full          (rob_ig_full),
       .rob_ig_tail          (rob_ig_tail),
       .ig_kb_push_ig1       (ig_kb_push_ig1),
@@ -240,6 +243,7 @@ module tb_key_buffer_headroom;
       .ig_kb_headroom_ig1(ig_kb_headroom_ig1),
       .kb_ig_ordinary_ok(kb_ig_ordinary_ok),
       .kb_ig_headroom_free(kb_ig_headroom_free),
+      .kb_ig_headroom_ok(kb_ig_headroom_ok),
       .key_xoff(key_xoff),
       .kb_sched_ready_nonempty(kb_sched_ready_nonempty),
       .kb_sched_wait_nonempty(kb_sched_wait_nonempty),
@@ -789,7 +793,8 @@ module tb_key_buffer_headroom;
       if (accepted[source].size() == 0) continue;
       tenant = int'(accepted[source][0].tenant);
       ordinary = tally_head[tenant] == 0 && budget_admit[tenant] > 0;
-      room = tally_source[source] < HeadroomPerSourceRule;
+      room = tally_source[source] < HeadroomPerSourceRule
+          && tally_head[tenant] < HeadroomPerTenantRule;
       admissible[source] = !rob_ig_full[source] && (ordinary || room);
       if (budget_admit[tenant] == 0 && !room) stall_strict[tenant] = 1'b1;
       if (!ordinary && !room) stall_loose[tenant] = 1'b1;
