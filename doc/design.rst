@@ -55,7 +55,7 @@ Units
      - BK0 to RS0
      - 8 bank RAMs, comparators, first match in slot order, spill merge, done or next pass
    * - ``pac_result_rob``
-     - RB0 to RB3
+     - RB0, RF, RB1 to RB3
      - ``ROB_SLOTS`` reorder slots per source, round robin to the result port
    * - ``pac_update_engine``
      - 
@@ -109,14 +109,17 @@ With the key handshake in cycle h, an idle engine moves a single-pass key as fol
      - Spill merge, done or next pass
    * - h+14
      - RB0
-     - Reorder slot write, entry freed or returned to the ready list
+     - Result registered per source, entry freed or returned to the ready list
    * - h+15
+     - RF
+     - Reorder slot write, ready bit set
+   * - h+16
      - RB1
      - Head pick, slot RAM read issued
-   * - h+16
+   * - h+17
      - RB2
      - Slot RAM read
-   * - h+17
+   * - h+18
      - RB3
      - Row select registered, result valid
 
@@ -141,14 +144,14 @@ Result reorder buffer
 Each source owns ``ROB_SLOTS`` reorder slots, 2,048 by default. A key takes the tail slot of its source at admission and carries the slot number through the pipeline. The slot fields keep the package width, and a smaller ``ROB_SLOTS`` uses their low bits. The proof build has four slots per source, held in flops.
 
 - Storage. Each source has a 1R1W RAM of ``ROB_SLOTS`` words, 16 fakeregfile macros deep at full size. A word is the result without its source and reserved bits (57 bits), which the port fills in again. The read address comes straight from the head register. RAM contents are never reset.
-- Fill. A completion at RB0 writes the slot word and sets the slot's ready bit. A pass that goes round again writes nothing.
+- Fill. A completion at RB0 is registered once per source, with its slot number and a write enable, and at RF that register writes the slot word and sets the slot's ready bit. At full size one copy of the result would drive the write pins of all 64 register files. A pass that goes round again writes nothing.
 - Ready bits. The 4 x ``ROB_SLOTS`` ready bits are flops with reset. Each source keeps a registered copy of the bit at its head, computed a cycle ahead from the bit of the slot after the head. The wide select is therefore off the pick path.
 - Head pick. At RB1 a round robin picks among the sources whose head is ready and issues the read of that slot. The ready bit is cleared and the head moves on.
 - Read credit. A read is issued only while fewer than three results are read and not sent, counting the two-entry output stage, the RAM output register and the read under way in the RAM. ``result_tready`` never reaches the pick, and a streaming port still gets one result per cycle.
 - Release. A result keeps its slot until it leaves the RAM output register at RB3, to the port or into the output stage. With the port stalled a source holds at most its ``ROB_SLOTS`` slots plus two results in the output stage.
 - Full. A count of taken slots per source drives the registered full flag that admission reads.
 
-An idle result reaches the port three cycles after its completion. With ``result_tready`` high, the oldest result of a source leaves within 7 cycles of being ready, because at most three results wait ahead of it behind the slots and each of the other three sources is read at most once before it.
+An idle result reaches the port four cycles after its completion. With ``result_tready`` high, the oldest result of a source leaves within 7 cycles of being ready, because at most three results wait ahead of it behind the slots and each of the other three sources is read at most once before it.
 
 Throughput budget
 -----------------
@@ -163,7 +166,7 @@ Timing hazards
 - The scheduler loop: grant, list pop and next eligibility in one cycle. The key buffer keeps registered nonempty flags computed from next-state counts.
 - The spill select over 64 entries is a pipelined compare tree over priority and rule index, fed by a registered copy of the key.
 - The bank output muxes where a bank is several macros deep.
-- The reorder buffer's 2,048-way ready select per head, which feeds only the registered head ready bit, and the slot decode at RB0, which sets one of 8,192 ready bits.
+- The reorder buffer's 2,048-way ready select per head, which feeds only the registered head ready bit, and the slot decode at RF, which sets one of 8,192 ready bits.
 - The 16-way row select of each reorder RAM, which is registered.
 
 Layout

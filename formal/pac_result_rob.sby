@@ -13,7 +13,7 @@ timeout 900
 control: depth 2
 order: depth 2
 progress: depth 6
-cover: depth 12
+cover: depth 14
 
 [engines]
 smtbmc yices

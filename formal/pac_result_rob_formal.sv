@@ -105,6 +105,18 @@ module pac_result_rob_formal
     fill_seq    = read_seq[fill_source] + fill_offset;
   end
 
+  // The slots take a fill one cycle after the port, from the unit's fill
+  // registers.
+  logic                   fill_q;
+  logic [SourceWidth-1:0] fill_source_q;
+  seq_t                   fill_seq_q;
+
+  always_ff @(posedge clk) begin
+    fill_q        <= rst_n && fill;
+    fill_source_q <= fill_source;
+    fill_seq_q    <= fill_seq;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       alloc_seq   <= '0;
@@ -128,8 +140,8 @@ module pac_result_rob_formal
           leave_seq[source] <= leave_seq[source] + 1'b1;
         end
       end
-      if (fill) begin
-        filled[fill_source][fill_seq] <= 1'b1;
+      if (fill_q) begin
+        filled[fill_source_q][fill_seq_q] <= 1'b1;
       end
     end
   end
@@ -175,7 +187,8 @@ module pac_result_rob_formal
       m_fill_allocated :
       assume (!fill || fill_offset < unread[fill_source]);
       m_fill_once :
-      assume (!fill || !filled[fill_source][fill_seq]);
+      assume (!fill || (!filled[fill_source][fill_seq]
+          && !(fill_q && fill_source_q == fill_source && fill_seq_q == fill_seq)));
       m_fill_source :
       assume (!fill || (fill_result.source == fill_source && fill_result.pad == '0));
       m_watched_held :
@@ -389,6 +402,21 @@ module pac_result_rob_formal
     end
   end
 
+  // A fill in the fill registers is of an unread slot not yet filled.
+  always_comb begin
+    if (rst_n) begin
+      i_fill_register :
+      assert (u_rob.fill_rf == (fill_q ? Sources'(1) << fill_source_q : Sources'(0)));
+    end
+    if (rst_n && fill_q) begin
+      i_fill_pending :
+      assert (seq_t'(fill_seq_q - read_seq[fill_source_q]) < unread[fill_source_q]
+          && !filled[fill_source_q][fill_seq_q]);
+      i_fill_slot :
+      assert (u_rob.fill_slot_rf[fill_source_q] == fill_seq_q[RobSlotWidth-1:0]);
+    end
+  end
+
   // The arbiter last granted the source of the newest held result.
   logic [SourceWidth-1:0] newest_source;
 
@@ -447,6 +475,10 @@ module pac_result_rob_formal
       i_data_source :
       assert (pac_result_t'(watched_data).source == watched_source
           && pac_result_t'(watched_data).pad == '0);
+    end
+    if (rst_n && fill_q && fill_source_q == watched_source && fill_seq_q == watched_seq) begin
+      i_data_fill_register :
+      assert (u_rob.write_entry_rf[watched_source] == slot_bits(watched_data));
     end
     if (rst_n && watched_filled && !watched_read) begin
       i_data_slot :

@@ -68,10 +68,9 @@ module pac_result_rob
   end
 
   // FILL DECODE
-  logic                                     fill_any_rb0;
-  logic [SlotIndexWidth-1:0]                fill_slot_rb0;
-  logic [       Sources-1:0]                fill_rb0;
-  logic [       Sources-1:0][ROB_SLOTS-1:0] slot_set_rb0;
+  logic                      fill_any_rb0;
+  logic [SlotIndexWidth-1:0] fill_slot_rb0;
+  logic [       Sources-1:0] fill_rb0;
 
   assign fill_any_rb0  = bm_complete_rb0.valid && !bm_complete_rb0.recirculate;
   assign fill_slot_rb0 = bm_complete_rb0.rob_slot[SlotIndexWidth-1:0];
@@ -83,11 +82,48 @@ module pac_result_rob
     end
   end
 
+  // FILL REGISTER
+  // Each source registers its own copy of the completion before the fill reaches
+  // its slot RAMs, because a single copy of the result drives every macro of all
+  // sources at full size. The ready bits take the fill from the same registers,
+  // so a slot is never read in the cycle it is written.
+  slot_entry_t                                   write_entry_rb0;
+  logic        [Sources-1:0]                     fill_rf;
+  logic        [Sources-1:0][SlotIndexWidth-1:0] fill_slot_rf;
+  slot_entry_t [Sources-1:0]                     write_entry_rf;
+  logic        [Sources-1:0][     ROB_SLOTS-1:0] slot_set_rf;
+
+  always_comb begin
+    write_entry_rb0.status        = bm_complete_rb0.result.status;
+    write_entry_rb0.tenant        = bm_complete_rb0.result.tenant;
+    write_entry_rb0.rule_priority = bm_complete_rb0.result.rule_priority;
+    write_entry_rb0.rule_index    = bm_complete_rb0.result.rule_index;
+    write_entry_rb0.action        = bm_complete_rb0.result.action;
+    write_entry_rb0.tag           = bm_complete_rb0.result.tag;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_rf <= '0;
+    end else begin
+      fill_rf <= fill_rb0;
+    end
+  end
+
+  for (genvar source = 0; source < Sources; source++) begin : g_fill
+    always_ff @(posedge clk) begin
+      if (fill_rb0[source]) begin
+        fill_slot_rf[source]   <= fill_slot_rb0;
+        write_entry_rf[source] <= write_entry_rb0;
+      end
+    end
+  end
+
   always_comb begin
     for (int source = 0; source < Sources; source++) begin
-      slot_set_rb0[source] = '0;
-      if (fill_rb0[source]) begin
-        slot_set_rb0[source][fill_slot_rb0] = 1'b1;
+      slot_set_rf[source] = '0;
+      if (fill_rf[source]) begin
+        slot_set_rf[source][fill_slot_rf[source]] = 1'b1;
       end
     end
   end
@@ -147,7 +183,7 @@ module pac_result_rob
         slot_clear_rb1[source][head_rb1[source]] = 1'b1;
       end
       slot_ready_next[source] = (slot_ready[source] & ~slot_clear_rb1[source])
-                                | slot_set_rb0[source];
+                                | slot_set_rf[source];
     end
   end
 
@@ -176,22 +212,23 @@ module pac_result_rob
   logic [Sources-1:0][CountWidth-1:0] slot_count;  // slots taken and not released
 
   for (genvar source = 0; source < Sources; source++) begin : g_pointers
-    logic head_fill_rb0;
-    logic head_after_fill_rb0;
+    logic head_fill_rf;
+    logic head_after_fill_rf;
     logic head_ready_next;
     logic full_next;
 
     // Next head ready bit
     // After a read the new head is the slot after the old one, which the read
     // does not clear. A fill in this cycle is not yet in the ready bits.
-    assign head_fill_rb0 = fill_rb0[source] && fill_slot_rb0 == head_rb1[source];
-    assign head_after_fill_rb0 = fill_rb0[source] && fill_slot_rb0 == head_after_rb1[source];
+    assign head_fill_rf = fill_rf[source] && fill_slot_rf[source] == head_rb1[source];
+    assign head_after_fill_rf = fill_rf[source]
+        && fill_slot_rf[source] == head_after_rb1[source];
 
     always_comb begin
       if (read_rb1[source]) begin
-        head_ready_next = slot_ready[source][head_after_rb1[source]] || head_after_fill_rb0;
+        head_ready_next = slot_ready[source][head_after_rb1[source]] || head_after_fill_rf;
       end else begin
-        head_ready_next = head_ready_rb1[source] || head_fill_rb0;
+        head_ready_next = head_ready_rb1[source] || head_fill_rf;
       end
     end
 
@@ -263,17 +300,7 @@ module pac_result_rob
   // SLOT STORAGE
   // One RAM per source, read at the head. The read address comes straight
   // from the head register, and only the read enable waits for the pick.
-  slot_entry_t                                   write_entry_rb0;
-  logic        [Sources-1:0][SlotEntryWidth-1:0] read_entry_rb3;
-
-  always_comb begin
-    write_entry_rb0.status        = bm_complete_rb0.result.status;
-    write_entry_rb0.tenant        = bm_complete_rb0.result.tenant;
-    write_entry_rb0.rule_priority = bm_complete_rb0.result.rule_priority;
-    write_entry_rb0.rule_index    = bm_complete_rb0.result.rule_index;
-    write_entry_rb0.action        = bm_complete_rb0.result.action;
-    write_entry_rb0.tag           = bm_complete_rb0.result.tag;
-  end
+  logic [Sources-1:0][SlotEntryWidth-1:0] read_entry_rb3;
 
   for (genvar source = 0; source < Sources; source++) begin : g_storage
     pac_ram_1r1w #(
@@ -282,9 +309,9 @@ module pac_result_rob
         .READ_LATENCY(StorageLatency)
     ) u_slot_ram (
         .clk          (clk),
-        .write_enable (fill_rb0[source]),
-        .write_address(fill_slot_rb0),
-        .write_data   (write_entry_rb0),
+        .write_enable (fill_rf[source]),
+        .write_address(fill_slot_rf[source]),
+        .write_data   (write_entry_rf[source]),
         .read_enable  (read_rb1[source]),
         .read_address (head_rb1[source]),
         .read_data    (read_entry_rb3[source])

@@ -54,6 +54,9 @@ module pac_result_rob_checker
   logic        [   SourceWidth-1:0] fill_source_rb0;
   logic        [SlotIndexWidth-1:0] fill_slot_rb0;
   logic        [   ResultWidth-1:0] fill_result_rb0;
+  logic                             fill_rf;
+  logic        [   SourceWidth-1:0] fill_source_rf;
+  logic        [SlotIndexWidth-1:0] fill_slot_rf;
   logic                             read_any_rb1;
   logic        [   SourceWidth-1:0] read_source_rb1;
   logic                             release_any_rb3;
@@ -71,6 +74,19 @@ module pac_result_rob_checker
   assign output_result = pac_result_t'(result_tdata);
   assign output_source = output_result.source;
 
+  // The slot RAMs and the ready bits take a fill one cycle after the port.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_rf        <= 1'b0;
+      fill_source_rf <= '0;
+      fill_slot_rf   <= '0;
+    end else begin
+      fill_rf        <= fill_rb0;
+      fill_source_rf <= fill_source_rb0;
+      fill_slot_rf   <= fill_slot_rb0;
+    end
+  end
+
   always_comb begin
     read_source_rb1 = '0;
     for (int source = 0; source < Sources; source++) begin
@@ -81,8 +97,8 @@ module pac_result_rob_checker
   end
 
   // SHADOW SLOTS
-  // A slot is allocated from allocation to release, filled from its fill to
-  // release, and ready from its fill to its read.
+  // A slot is allocated from allocation to release, filled from its fill at the
+  // port to release, and ready from its write a cycle later to its read.
   logic [Sources-1:0][     ROB_SLOTS-1:0] model_allocated;
   logic [Sources-1:0][     ROB_SLOTS-1:0] model_filled;
   logic [Sources-1:0][     ROB_SLOTS-1:0] model_ready;
@@ -117,7 +133,9 @@ module pac_result_rob_checker
         end
         if (fill_rb0 && fill_source_rb0 == SourceWidth'(source)) begin
           model_filled[source][fill_slot_rb0] <= 1'b1;
-          model_ready[source][fill_slot_rb0]  <= 1'b1;
+        end
+        if (fill_rf && fill_source_rf == SourceWidth'(source)) begin
+          model_ready[source][fill_slot_rf] <= 1'b1;
         end
         if (read_rb1[source]) begin
           model_ready[source][model_head[source]] <= 1'b0;

@@ -13,7 +13,7 @@ module tb_result_rob #(
   localparam int WatchdogCycles = (Phases + 8) * PhaseCycles + 4 * DrainCycles;
   localparam int StageDepth = 2;  // results released and not yet sent
   localparam int HeldMax = 3;  // results read and not yet sent
-  localparam int IdleLatency = 3;  // fill to result_tvalid
+  localparam int IdleLatency = 4;  // fill to result_tvalid
 
   // CLOCK
   bit   clk;

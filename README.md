@@ -57,7 +57,7 @@ Every figure below was measured by the target named beside it on the current sou
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Idle single-pass latency, key handshake to result valid | at most 20 cycles | 17 cycles (V4 and V6) | `make test`, `top_latency_v4_s4`, `_v6_s19` |
+| Idle single-pass latency, key handshake to result valid | at most 20 cycles | 18 cycles (V4 and V6) | `make test`, `top_latency_v4_s4`, `_v6_s19` |
 | Bucket passes per cycle, 16 tenants backlogged with one- to four-row chains | at least 0.97 | 0.9970 (V4 and V6) | `make test`, `top_throughput_backlogged_v4_s61`, `_v6_s70` |
 | Lowest pass share of another tenant, four-pass flooder alone on its source, 100,000 cycles | at least 0.95 | 1.000 | `make test`, `top_fairness_flood_alone_v4_s62` |
 | The same with the flooder sharing its source with three tenants | at least 0.95 | 1.000 | `make test`, `top_fairness_flood_shared_v4_s63` |
