@@ -345,7 +345,7 @@ Reorder buf.   pointers, ready bits, counts, exact full flag, read and      unbo
 Reorder buf.   each result leaves with its filled value, oldest of its      unbounded, k = 2        62 s
                source first, none lost or duplicated
 Reorder buf.   oldest ready result leaves within Sources + 3 cycles         unbounded, k = 6        76 s
-Reorder buf.   covers: all slots taken, slot reused, stage full, wait,      reached within 12       84 s
+Reorder buf.   covers: all slots taken, slot reused, stage full, wait,      reached within 14       84 s
                watched result leaving after its slot wrapped
 Key buffer     free entry allocated, oldest entry popped, exact flags,      bounded, 5 cycles       72 s
                free count and empty flags against the shadow
