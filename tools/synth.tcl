@@ -55,12 +55,12 @@ read_rtl -top pac_top {*}$defines {*}$parameter_options {*}$sources
 read_sdc syn/pac_top.sdc
 
 # BUILD AND REPORTS
+# Slack is reported only by the layout estimate of FLOW-040, which times the
+# netlist after the sizing and the buffer trees that synthesis counts on.
+# report_checks and report_results time the same netlist with ideal clocks,
+# wires by fan-out and unbuffered wide nets, before any repair, so they are
+# not written.
 synthesize
 write_netlist $out/pac_top.v
-report_results > $out/results.txt
 report_cell_usage > $out/cells.txt
 report_estimate -path_count 4 > $out/estimate.txt
-report_checks -path_count 20 -group_path_count 20 > $out/checks.txt
-report_checks -path_count 100000 -format end > $out/endpoints.txt
-report_wns > $out/wns.txt
-report_tns > $out/tns.txt

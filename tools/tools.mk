@@ -64,8 +64,8 @@ tools-versions:
 # SYNTHESIS
 # $(call synth_run,FILE_LIST,OUTPUT_DIR)
 SYNTH_COMMAND := gatesyn
-synth_run = SYNTH_THREADS=$$(nproc) TMPDIR=/tmp $(SYNTH_COMMAND) tools/synth.tcl $(1) $(2) > $(2).log 2>&1 || { tail -20 $(2).log; exit 1; }
-synth_summary = grep -h 'FLOW-040' $(1).log; cat $(1)/results.txt; awk -f tools/worst_paths.awk $(1)/endpoints.txt | sort -k2 -n > $(1)/worst_by_unit.txt; cat $(1)/worst_by_unit.txt
+synth_run = SYNTH_THREADS=$${SYNTH_THREADS:-$$(nproc)} TMPDIR=/tmp $(SYNTH_COMMAND) tools/synth.tcl $(1) $(2) > $(2).log 2>&1 || { tail -20 $(2).log; exit 1; }
+synth_summary = grep -h 'FLOW-040' $(1).log && awk -f tools/worst_paths.awk $(1)/estimate.txt | sort -k2 -n > $(1)/worst_by_unit.txt && cat $(1)/worst_by_unit.txt
 
 # LAYOUT
 # Synthesis of a layout block at the slow corner, its reference for the

@@ -1,13 +1,23 @@
-# Worst setup slack per unit from a one-line-per-endpoint timing report of
-# synthesis. A unit is the first instance name of the endpoint, and ports
-# count as "ports". Prints unit, slack, endpoint and start point.
-/^Endpoint / {
-  endpoint = $2
-  sub(/,$/, "", endpoint)
-  slack = $4
-  sub(/,$/, "", slack)
-  start = $6
+# Worst setup slack per unit among the paths of report_estimate, on the basis
+# of FLOW-040. A unit is the first instance name of the endpoint, or of the
+# start point for a path that ends at a port, and "ports" where neither is an
+# instance. Prints unit, slack, endpoint and start point.
+/^Path from / {
+  line = $0
+  start = line
+  sub(/^Path from /, "", start)
+  sub(/ to .*/, "", start)
+  endpoint = line
+  sub(/^Path from [^ ]+ to /, "", endpoint)
+  sub(/: starts at .*/, "", endpoint)
+  if (!match(line, /slack -?[0-9.]+$/)) {
+    print "worst_paths: no slack in: " line > "/dev/stderr"
+    failed = 1
+    next
+  }
+  slack = substr(line, RSTART + 6)
   unit = endpoint
+  if (unit !~ /^u_/) unit = start
   sub(/[.\/].*/, "", unit)
   if (unit !~ /^u_/) unit = "ports"
   if (!(unit in worst) || slack + 0 < worst[unit] + 0) {
@@ -18,8 +28,8 @@
   parsed++
 }
 END {
-  if (parsed == 0) {
-    print "worst_paths: no endpoint lines in the report" > "/dev/stderr"
+  if (failed || parsed == 0) {
+    print "worst_paths: no path with a slack in the estimate" > "/dev/stderr"
     exit 1
   }
   for (unit in worst)
