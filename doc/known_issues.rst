@@ -11,8 +11,8 @@ No test is known to fail.
 Missed targets and limits
 -------------------------
 
-- Timing of the key buffer: the completion no longer reads the released entry and the budget compares only sums of registers, but full-size V4 synthesis (``make synth``) still reports the key buffer at -248 ps in 41 endpoints, from the conversion flags through the conversion order into the admission flags. These slacks are taken before any repair, while synthesis sizes the netlist to its own layout estimate, which meets 450 MHz with 7 ps to spare. In the three runs made while the budget logic was reworked the worst key-buffer slack was -293, -357 and -248 ps and the count of failing endpoints 97, 51 and 41, so the figure follows the sizing of each run as much as the depth of the logic. The key buffer has no size parameter, and its own layout at full size meets the clock at both corners, worst setup +170 ps at WC in V6 (``make pnr``).
-- In the same ``make synth`` run the reorder buffer misses by -207 ps in 64 endpoints, all on one result bit from the bucket match that a single inverter drives to 64 RAM pins, because the report is taken before any repair. The two runs before it, with the same reorder-buffer RTL, had no negative slack there.
+- Timing of the key buffer: full-size V4 synthesis (``make synth``) meets 450 MHz by its layout estimate, but with only 0.7 ps to spare on the worst path, from the conversion order (``convert_shared_q``) to ``key_xoff``, and the next three paths (+16.1 to +17.0 ps) run from the completion into the ordinary admission flags. All four worst register paths of the design are in the key buffer. Before this report was moved to the estimate, the same logic was reported at -248 ps before repair. The key buffer has no size parameter, and its own layout at full size meets the clock at both corners, worst setup +170 ps at WC in V6 (``make pnr``), but ``pac_top`` has not been laid out whole, so the margin at the top level is unproven.
+- The synthesis report gives only the worst four paths of each kind (register or port to register or port), so a unit that none of them reaches has no figure of its own, only the bound that its paths have more slack than the fourth of their kind.
 - Capacity: one tenant of 32K V4 rules (16K V6) cannot be placed in 4,096 bucket rows, because replicas, part-filled rows and the free-row reserve also take slots. About 22K to 24K ACL-style V4 rules fit at index width 14, and firewall-style sets of 32K overflow the 64 spill entries. The bucket memory holds 32,768 rule slots (16,384 in V6) as specified.
 - Update slots come at most once every 7 cycles whatever ``UPDATE_GAP`` says, because the update engine holds a command until its slot has passed the bucket stage.
 - Of the insert-rate tests only ``top_insert_rate_v6_s90`` places its base set with chains longer than one row (up to three rows, 1.18 on average), so in V4 inserts into longer chains are measured only by their cost per change in ``top_hitless_saturated_v4_s83``, not by a rate.

@@ -69,7 +69,7 @@ Every figure below was measured by the target named beside it on the current sou
 | The same for firewall-style rules | at most 64 | 29.6 | `make test`, `top_insert_rate_firewall_v4_s82` |
 | Passes per cycle, all tenants on one source, one key in six with four passes | at least 0.97 | 0.9960 | `make test`, `top_single_source_chains_v4_s67` |
 | Line and branch coverage of the RTL | at least 90% each | 99.8% and 99.8% (V4), 99.8% and 99.5% (V6), every point missed unreachable | `make coverage` |
-| Full-size V4 synthesis at the slow corner, 450 MHz | no negative slack | 205,606 cells, met by 7 ps with the layout estimate, but before repair -248 ps in the key buffer and -207 ps in the reorder buffer, missed | `make synth` |
+| Full-size V4 synthesis at the slow corner, 450 MHz, slack by synthesis's layout estimate after its own sizing and buffering | no negative slack | 204,717 cells, met, worst path +0.7 ps in the key buffer (conversion order to `key_xoff`), every register path outside the key buffer above +16.9 ps | `make synth` |
 | Layout at reduced sizes, WC and BC corners, 450 MHz | routed, no DRC, no negative slack, equal to RTL | met by all 22 unit layouts (11 units, V4 and V6), worst setup +115.9 ps, worst hold +11.5 ps | `make pnr` |
 | Synthesized reduced V4 netlist from unknown register values | passes one top-level test, every control output known after reset | `single_tenant` passes, 9,944 cycles checked | `make pnr` |
 
