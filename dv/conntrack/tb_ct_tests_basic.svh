@@ -247,7 +247,7 @@ task automatic test_tcp_table();
           int next;
           flags = class_flags(cls);
           // other flags ride along and are ignored
-          if (random_below(2)) flags |= 'h08 | 'h20 | (cls == ClsSyn || cls == ClsFin ? 0 : 0);
+          if (random_below(2)) flags |= 'h28;
           next = tcp_next(s, cls, dir);
           void'(send_expect(conn_key(c, dir, flags, random_below(2)), next < 0 ? StatusInvalid : StatusHit,
                             next < 0 ? s : next));
