@@ -48,7 +48,9 @@ module pac_ct_result_queue
   end
 
   // PORT
-  assign result_tvalid = used != '0;
+  // The reset also gates the valid, so that no result is offered in reset
+  // whatever state the flops start in.
+  assign result_tvalid = rst_n && (used != '0);
 
   always_comb begin
     result_tdata = '0;
