@@ -605,7 +605,7 @@ Registers are 32 bits wide at word-aligned byte addresses. Only full-word writes
      - ``MOVES``
      - RO
      - 0
-     - Moves that changed a connection's place, wrapping [31:0]
+     - Moves that committed a change (a connection placed or swapped, or a dead one removed), wrapping [31:0]
    * - 0x03C
      - ``WALK_LIMITS``
      - RO
