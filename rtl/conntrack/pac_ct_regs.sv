@@ -390,17 +390,23 @@ module pac_ct_regs
   assign command_commit_wr1 = commit_wr1 && write_address_q.name == RegMboxCommand;
 
   // WRITE RESPONSE
+  // The reset also gates both response valids, so that none is offered in
+  // reset whatever state the flops start in.
+  logic write_response_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s_axil_bvalid <= 1'b0;
-      s_axil_bresp  <= RespOkay;
+      write_response_q <= 1'b0;
+      s_axil_bresp     <= RespOkay;
     end else if (write_valid_wr1) begin
-      s_axil_bvalid <= 1'b1;
-      s_axil_bresp  <= write_error_wr1 ? RespSlverr : RespOkay;
+      write_response_q <= 1'b1;
+      s_axil_bresp     <= write_error_wr1 ? RespSlverr : RespOkay;
     end else if (s_axil_bready) begin
-      s_axil_bvalid <= 1'b0;
+      write_response_q <= 1'b0;
     end
   end
+
+  assign s_axil_bvalid = rst_n && write_response_q;
 
   // CONFIGURATION AND MAILBOX KEY
   always_ff @(posedge clk or negedge rst_n) begin
@@ -675,18 +681,22 @@ module pac_ct_regs
   );
 
   // READ RESPONSE
+  logic read_response_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s_axil_rvalid <= 1'b0;
-      s_axil_rdata  <= '0;
-      s_axil_rresp  <= RespOkay;
+      read_response_q <= 1'b0;
+      s_axil_rdata    <= '0;
+      s_axil_rresp    <= RespOkay;
     end else if (read_valid_rd2) begin
-      s_axil_rvalid <= 1'b1;
-      s_axil_rdata  <= read_counter_rd2 ? counters_regs_data_rd2 : read_data_rd2;
-      s_axil_rresp  <= read_error_rd2 ? RespSlverr : RespOkay;
+      read_response_q <= 1'b1;
+      s_axil_rdata    <= read_counter_rd2 ? counters_regs_data_rd2 : read_data_rd2;
+      s_axil_rresp    <= read_error_rd2 ? RespSlverr : RespOkay;
     end else if (s_axil_rready) begin
-      s_axil_rvalid <= 1'b0;
+      read_response_q <= 1'b0;
     end
   end
+
+  assign s_axil_rvalid = rst_n && read_response_q;
 
 endmodule
