@@ -176,9 +176,13 @@ def main():
                         help="file=test pairs")
     parser.add_argument("--each", action="store_true",
                         help="give every listed file at least one row")
+    parser.add_argument("--table", default=str(TABLE),
+                        help="table to extend, mutants.tsv by default")
+    parser.add_argument("--prefix", default="M", help="letter of the row ids")
     args = parser.parse_args()
+    table_path = pathlib.Path(args.table).resolve()
 
-    existing = TABLE.read_text().splitlines()[1:] if TABLE.exists() else []
+    existing = table_path.read_text().splitlines()[1:] if table_path.exists() else []
     taken = set()
     for row in existing:
         fields = row.split("\t")
@@ -212,18 +216,18 @@ def main():
         text = (ROOT / file_name).read_text().splitlines()[int(number) - 1]
         old = text.strip()
         new = mutate_line(old)
-        rows.append(f"M{next_id:02d}\t{file_name}\t{number}\t{kind}\t{old}\t"
+        rows.append(f"{args.prefix}{next_id:02d}\t{file_name}\t{number}\t{kind}\t{old}\t"
                     f"{new}\t{tests[file_name]}")
         next_id += 1
 
-    with TABLE.open("a" if existing else "w") as table:
+    with table_path.open("a" if existing else "w") as table:
         if not existing:
             table.write(HEADER)
         for row in rows:
             table.write(row + "\n")
     for row in rows:
         print(row)
-    print(f"{len(rows)} rows added to {TABLE.relative_to(ROOT)}")
+    print(f"{len(rows)} rows added to {table_path.relative_to(ROOT)}")
 
 
 if __name__ == "__main__":
