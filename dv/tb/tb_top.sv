@@ -607,6 +607,7 @@ module tb_top;
   `include "tb_tests_update.svh"
   `include "tb_tests_isolation.svh"
   `include "tb_tests_coverage.svh"
+  `include "tb_tests_edges.svh"
 
   // MAIN
   // Each test runs in a process of its own, which keeps the code the simulator builds for any one
@@ -651,6 +652,7 @@ module tb_top;
     foreach (update_test_names[i]) if (update_test_names[i] == test_name) known_test = 1'b1;
     foreach (isolation_test_names[i]) if (isolation_test_names[i] == test_name) known_test = 1'b1;
     foreach (coverage_test_names[i]) if (coverage_test_names[i] == test_name) known_test = 1'b1;
+    foreach (edge_test_names[i]) if (edge_test_names[i] == test_name) known_test = 1'b1;
     if (!known_test) $fatal(1, "TEST FAILED %s: no such test", test_name);
     $display("test %s seed %0d variant V%0d BUCKET_ROWS %0d INDEX_DEPTH %0d", test_name, seed, VariantNumber,
              BUCKET_ROWS, INDEX_DEPTH);
