@@ -265,7 +265,14 @@ idle tenant, so that several conversions compete for the freed entries in one cy
 testbench completes passes in order at the pipeline's latency, as the key buffer requires.
 ``top_reserve_raise_headroom_v4_s137`` (and ``_v6_s138``) holds headroom keys on three sources and
 writes reserve raises inside and outside the rule of the specification, including one that only the
-count of held headroom keys refuses. ``result_rob_deep_*`` run the reorder buffer at 2,048 slots with wrap-around, full sources and all
+count of held headroom keys refuses. The holders' headroom keys are bounded from the port counts.
+The runners on the fourth source honour xoff, and the test checks that none of them ever has more
+keys taken and not answered than its ``LIMIT``. Their ``LIMIT`` equals their ``RESERVE``, so a runner
+takes its first headroom key only with ``LIMIT`` ordinary keys held, and the check shows that the
+runners hold none. The port counts also include keys in the slice and results not yet sent, and
+reach 10 for a runner at ``LIMIT`` 8, so the runners keep ``LIMIT`` and ``RESERVE`` at 12 with an
+``XOFF_LEVEL`` of 7, where xoff rises at five keys held as it does at the defaults.
+``result_rob_deep_*`` run the reorder buffer at 2,048 slots with wrap-around, full sources and all
 four sources at once.
 
 Formal proofs

@@ -4,13 +4,20 @@
   // send single-pass keys at weight 255 on source 3, which honours key_xoff, and stay inside their
   // reserves. No tenant takes a shared entry, so shared_free is 116 less the reserves, and only the
   // headroom keys of the holders separate the raise rule from the one without H.
+  //
+  // A runner's first headroom key needs LIMIT ordinary keys held and one more admitted, so a runner
+  // that never has more than LIMIT keys taken and not answered holds none. The runners check this at
+  // LIMIT = RESERVE = 12 with XOFF_LEVEL 7, where key_xoff rises at five keys held as at the default
+  // level with a limit of 8. At a limit of 8 their port counts reach 10 with the keys in the slice and
+  // in the pipeline after release, which leaves the check no room.
   localparam int RaiseTarget = 15;
   localparam int RaiseTargetLimit = 28;
   localparam int RaiseHolders = 3;
   localparam int RaiseRunnerSource = 3;
   localparam int HolderLimit = 4;
   localparam int HolderWeight = 1;
-  localparam int RunnerLimit = 8;
+  localparam int RunnerLimit = 12;
+  localparam int RunnerLevel = 7;
   localparam int RunnerWeight = 255;
   localparam int RaiseMargin = 4;
   localparam int RaiseGuard = 24;  // cycles sampled on either side of a write
@@ -27,6 +34,9 @@
   int     raise_head_lo;
   int     raise_head_hi;
   int     raise_between_refused;
+  bit     runner_watch = 1'b0;
+  int     runner_keys_most[RaiseHolders];  // keys taken and not answered, per runner
+  longint runner_xoff_cycles;
 
   // Headroom keys of holder t from the port counts, which lag the key buffer. A holder is alone on
   // its source, so taken less answered counts its ordinary and headroom keys, the keys in its slice
@@ -49,6 +59,29 @@
       end
     end
   end
+
+  always @(posedge clk) begin
+    if (runner_watch) begin
+      for (int r = 0; r < RaiseHolders; r++) begin
+        int open;
+        open = int'(u_scoreboard.accepted[RaiseHolders+r] - tenant_results(RaiseHolders + r));
+        if (open > runner_keys_most[r]) runner_keys_most[r] = open;
+        if (key_xoff[RaiseHolders+r]) runner_xoff_cycles++;
+      end
+    end
+  end
+
+  function automatic bit runners_without_headroom();
+    for (int r = 0; r < RaiseHolders; r++) if (runner_keys_most[r] > RunnerLimit) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task automatic check_runners(string what);
+    for (int r = 0; r < RaiseHolders; r++)
+    check(runner_keys_most[r] <= RunnerLimit, $sformatf(
+          "%s: runner %0d had %0d keys taken and not answered, above its LIMIT of %0d, so it may hold headroom keys",
+          what, RaiseHolders + r, runner_keys_most[r], RunnerLimit));
+  endtask
 
   function automatic int clamp_head(int keys);
     return keys < 0 ? 0 : keys > HeadroomPerSource ? HeadroomPerSource : keys;
@@ -85,10 +118,11 @@
     raise_sampling = 1'b0;
 
     // A key released up to RaiseGuard cycles before the end has its result out by then, so a holder
-    // without results in the window released nothing around the write. The runners honour key_xoff
-    // and should need no headroom, but the upper bound allows them all of source 3's.
+    // without results in the window released nothing around the write. The runners count for no
+    // headroom key only while their port counts show it, and for all of source 3's otherwise.
+    check_runners(what);
     raise_head_lo = 0;
-    raise_head_hi = HeadroomPerSource;
+    raise_head_hi = runners_without_headroom() ? 0 : HeadroomPerSource;
     for (int t = 0; t < RaiseHolders; t++) begin
       int released;
       released = tenant_results(t) != raise_results[t] ? 1 : 0;
@@ -129,6 +163,9 @@
     watchdog(1500000);
     traffic_reset_state();
     raise_between_refused = 0;
+    foreach (runner_keys_most[r]) runner_keys_most[r] = 0;
+    runner_xoff_cycles = 0;
+    runner_watch = 1'b1;
     reg_write(RegUpdateGap, 2);
 
     // PLAN
@@ -143,7 +180,7 @@
     for (int t = RaiseHolders; t < 2 * RaiseHolders; t++) begin
       load_mixed(t, RunnerWeight);
       expect_enabled[t] = 1'b1;
-      set_buffer(t, RunnerLimit, RunnerLimit, DefaultXoffLevel);
+      set_buffer(t, RunnerLimit, RunnerLimit, RunnerLevel);
       traffic_mix[t] = '{1, 0, 0, 0};
       traffic_source_mask[t] = 1 << RaiseRunnerSource;
       traffic_backlog[t] = 16;
@@ -201,6 +238,11 @@
 
     stop_feeding();
     drain(600000);
+    runner_watch = 1'b0;
+    check_runners("whole run");
+    check(runner_xoff_cycles > 0, "the runners' key_xoff never rose, so honouring it was not exercised");
+    $display("reserve_raise_headroom: runners held at most %0d, %0d and %0d keys taken and not answered, LIMIT %0d, key_xoff high in %0d runner cycles",
+             runner_keys_most[0], runner_keys_most[1], runner_keys_most[2], RunnerLimit, runner_xoff_cycles);
     for (int t = 0; t < 2 * RaiseHolders; t++) check_counters(t, 1'b0);
   endtask
 
