@@ -38,6 +38,4 @@ Testbench limits
 - ``top_builder_firewall_*`` place their rules with the replica-weighted key, because the equation 5 key overflows the four-row chains of the V6 firewall-style set with its 32 spill entries.
 - ``top_insert_rate_*`` place their ACL-style base set with the equation 5 key, and ``top_insert_rate_firewall_*`` uses the replica-weighted key, because with the equation 5 key 38 of its 64 inserts would go to the spill and the rate would mostly measure spill writes.
 - ``top_wildcard_replicated_*``, ``top_hitless_saturated_*`` and the other tests that lay rules out at fixed MSB positions do not use the builder's key selection.
-- No top-level test places a chain that ends on the last bucket row or catches a wrong choice among the spill table's last four candidates, so planted faults M38 and M40 are caught only by the front and match unit tests.
-- ``top_reserve_raise_headroom_*`` bound the held headroom keys from the port counts and assume that the tenants which honour xoff hold none, which the test does not check.
 - ``top_fairness_headroom_four_sources_*`` see only the ports, so they show that the flooder's budget ran out but not how many headroom keys it held at the peaks. The cap of three headroom keys per tenant is checked by the key-buffer unit tests, the bound checkers and the budget proof.

@@ -521,3 +521,22 @@ priority, one index below it and one above. The points count these events:
 - A reset point is a reset asserted while its port has a transfer under way. A register access is
   under way from its first handshake or offer until its response is taken, and an update command
   from its first beat to its last.
+
+Planted faults
+--------------
+
+The planted faults, their table and the rules of ``make mutants`` are given in
+``dv/mutants/README.rst``. Rows M38 and M40 name the front and match unit tests. We also ran them
+against top-level tests, with the row's test changed in a copy of the table, and these tests kill
+them in both variants:
+
+- ``top_chain_last_row_v4_s171`` and ``_v6_s172`` kill M38. Every index entry of the tenant points
+  at a chain of one to four rows that ends on row ``BUCKET_ROWS - 1``, so every ``INDEX_WRITE`` has
+  ``pointer + length = BUCKET_ROWS``. Each probe key walks its whole chain and is decided by the last
+  row and the spill, and the ``PASS`` counter must equal the passes of the walks. Under M38 every key
+  of the tenant returned ERROR.
+- ``top_spill_last_four_v4_s173`` and ``_v6_s174`` kill M40. Four spill rules of one tenant, in two
+  pairs of equal priority, sit in entries 60 to 63, then there in reverse order, then in entries 12,
+  29, 46 and 63. Keys match every subset of them beside bucket rules above, between and below their
+  priorities, and the other entries hold rules of another tenant or rules that never match. Under
+  M40 the spill hits of those entries were lost, and the spill table's bound checker failed as well.
