@@ -174,7 +174,7 @@ The checker counts the ops in flight from the CR0 register over exactly ``IssueT
 Cuckoo engine
 -------------
 
-``pac_ct_cuckoo`` runs one walk at a time with at most one ``MOVE`` in flight. A walk starts by picking a tenant round robin (``pac_rr_arbiter`` over the tenants that hold an occupied stash entry), then takes that tenant's lowest occupied entry j and registers its key. Both ways of the key are hashed by two ``pac_ct_hash`` instances, and the ``MOVE`` is offered from registers. A new walk offers its first ``MOVE`` five cycles after the pick, and a walk that follows a victim offers the next one four cycles after the outcome, so a walk makes one move in at least 11 cycles.
+``pac_ct_cuckoo`` runs one walk at a time with at most one ``MOVE`` in flight. A walk starts by picking a tenant round robin (``pac_rr_arbiter`` over the tenants that hold an occupied stash entry), then takes that tenant's lowest occupied entry j and registers its key. Both ways of the key are hashed by two ``pac_ct_hash`` instances, and the ``MOVE`` is offered in the cycle the rows come out, then held from registers until the scheduler takes it. A new walk offers its first ``MOVE`` four cycles after the pick. A walk that follows a victim launches its hash in the cycle of the outcome, straight from the outcome port, and offers the next ``MOVE`` two cycles later, so a walk makes one move in at least nine cycles.
 
 .. list-table::
    :header-rows: 1
@@ -195,7 +195,7 @@ Notes:
 - The secret keys can be written only while every ``COUNT`` is 0, so they are stable while the stash holds a connection. A ``MOVE`` hashed under an old secret can still be waiting after its entry was deleted, and it commits as stale.
 - Moves need no tick or epochs of their own. The scheduler fills them at issue like any other op.
 
-The checker computes both rows of every offered ``MOVE`` with a bit-serial Toeplitz hash of the specification, wherever the secret has not changed since the hash was launched. It also checks one ``MOVE`` in flight at most, the handshake, that the outcome names the entry of the ``MOVE`` in flight, that after a swap below ``MAX_WALK`` the next ``MOVE`` takes the victim from the same entry toward the other way, that the walk limit pulses exactly at the ``MAX_WALK``-th swap, that picks go only to tenants with occupied entries and pass over none more than 15 times, and that no ``MOVE`` is offered more than four cycles after the stash last held an entry.
+The checker computes both rows of every offered ``MOVE`` with a bit-serial Toeplitz hash of the specification, wherever the secret has not changed since the hash was launched. It also checks one ``MOVE`` in flight at most, the handshake, that the outcome names the entry of the ``MOVE`` in flight, that after a swap below ``MAX_WALK`` the next ``MOVE`` takes the victim from the same entry toward the other way, that the walk limit pulses exactly at the ``MAX_WALK``-th swap, that picks go only to tenants with occupied entries and pass over none more than 15 times, and that no ``MOVE`` is offered more than three cycles after the stash last held an entry.
 
 Track and stash
 ---------------
@@ -273,7 +273,7 @@ Ingress and hashes
    * - Stage
      - Work
    * - CI0
-     - Slice head. Choose the key or a waiting mailbox command, canonical key and ``from_hi``, TCP class, op kind
+     - Slice head, canonical key and ``from_hi``, TCP class. A mailbox op, built at its handshake, goes ahead of the key
    * - CI1
      - Op register, hash input. AND terms and one XOR tree per group of 16 key bits
    * - CI2
@@ -286,8 +286,8 @@ A key taken on the port in cycle t is in the slice in t + 1 and at the scheduler
 Notes:
 
 - ``key_tready`` is the slice's registered ready ANDed with ``ENABLE`` and the inverse of ``CLEAR_BUSY``, both of them register outputs. A key is therefore refused in the very cycle ``ENABLE`` falls. Keys already in the slice or past it still issue.
-- A key leaves the slice only when the queue has room for it and for every op in CI1 to CI3, counted from registers. Mailbox ops are counted too, although they never enter the queue, so the rule needs no op kind and costs at most one cycle per command. With 8 entries a key enters every cycle while the scheduler takes one per cycle, and the queue rides out a few maintenance slots before the slice fills.
-- A waiting mailbox command takes CI0 ahead of the slice head. A steady key stream would otherwise hold it off for as long as it lasts. Only one command is ever pending, so its register is always free when it reaches CI3.
+- A key leaves the slice only when the queue has room for it and for every op in CI1 to CI3. One counter holds that sum, so the admission is a compare of a register and the slice's pop has the whole cycle for its fan-out to 650 flops in V6. Mailbox ops are counted too, although they never enter the queue, so the rule needs no op kind and costs at most one cycle per command. With 8 entries a key enters every cycle while the scheduler takes one per cycle, and the queue rides out a few maintenance slots before the slice fills.
+- A mailbox command is canonicalized by its own comparator at its handshake and enters CI1 in the next cycle, ahead of the slice head. A steady key stream would otherwise hold it off for as long as it lasts, and with one shared comparator the select would sit in front of it. Only one command is ever pending, so the op register is always free when it reaches CI3.
 - The secret keys are read at CI1 straight from the register block. They change only while the tracker is disabled and holds no connection.
 - In the hash, 16 key bits per group gives 7 groups in V4 and 19 in V6, which leaves the two XOR trees of V6 near equal depth. The last 21 bits of each secret key are never read. Each instance holds ``32 * CkeyWidth`` AND terms and the same number of XOR inputs (3,456 in V4, 9,600 in V6). The cuckoo engine has two more instances.
 

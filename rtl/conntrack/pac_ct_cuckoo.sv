@@ -27,8 +27,8 @@ module pac_ct_cuckoo
     WalkSelect  = 3'd1,  // lowest entry of that tenant
     WalkRestart = 3'd2,  // entry of a stale move, reread
     WalkHash    = 3'd3,  // launch both hashes
-    WalkRows    = 3'd4,  // wait for the rows
-    WalkOffer   = 3'd5,  // MOVE offered to the scheduler
+    WalkRows    = 3'd4,  // wait for the rows, offered as they come
+    WalkOffer   = 3'd5,  // MOVE still offered to the scheduler
     WalkWait    = 3'd6   // MOVE in the pipeline
   } walk_state_e;
 
@@ -123,19 +123,26 @@ module pac_ct_cuckoo
   assign restart_found = stash_cuckoo_occupied[entry_q];
 
   // HASHES
-  logic                               hash_launch;
-  logic [Ways-1:0]                    hash_out_valid;
-  logic [Ways-1:0][    HashWidth-1:0] hash_out;
-  logic [Ways-1:0][RowFieldWidth-1:0] hash_rows;
+  // A victim's hash is launched in the cycle its outcome arrives, straight from
+  // the outcome port, and the rows are offered in the cycle they come out.
+  logic                                       follow_victim;
+  logic                                       hash_launch;
+  pac_ct_ckey_t                               hash_ckey;
+  logic                                       rows_ready;
+  logic         [Ways-1:0]                    hash_out_valid;
+  logic         [Ways-1:0][    HashWidth-1:0] hash_out;
+  logic         [Ways-1:0][RowFieldWidth-1:0] hash_rows;
 
-  assign hash_launch = state_q == WalkHash;
+  assign hash_launch = state_q == WalkHash || follow_victim;
+  assign hash_ckey   = follow_victim ? track_cuckoo_move_cc0.victim_ckey : walk_ckey_q;
+  assign rows_ready  = state_q == WalkRows && (&hash_out_valid);
 
   for (genvar w = 0; w < Ways; w++) begin : g_hash
     pac_ct_hash u_hash (
         .clk      (clk),
         .rst_n    (rst_n),
         .in_valid (hash_launch),
-        .in_ckey  (walk_ckey_q),
+        .in_ckey  (hash_ckey),
         .in_secret(regs_hash_key[w]),
         .out_valid(hash_out_valid[w]),
         .out_hash (hash_out[w])
@@ -158,7 +165,6 @@ module pac_ct_cuckoo
   // WALK CONTROL
   walk_state_e state_next;
   logic        start_walk;
-  logic        follow_victim;
 
   always_comb begin
     state_next    = state_q;
@@ -182,8 +188,8 @@ module pac_ct_cuckoo
         state_next = WalkRows;
       end
       WalkRows: begin
-        if (&hash_out_valid) begin
-          state_next = WalkOffer;
+        if (rows_ready) begin
+          state_next = sched_cuckoo_move_ready ? WalkWait : WalkOffer;
         end
       end
       WalkOffer: begin
@@ -196,7 +202,7 @@ module pac_ct_cuckoo
           state_next = WalkRestart;
         end else if (outcome_swapped && !walk_at_limit) begin
           follow_victim = 1'b1;
-          state_next    = WalkHash;
+          state_next    = WalkRows;
         end else if (outcome) begin
           state_next = WalkPick;
         end
@@ -245,7 +251,7 @@ module pac_ct_cuckoo
   end
 
   always_ff @(posedge clk) begin
-    if (state_q == WalkRows && (&hash_out_valid)) begin
+    if (rows_ready) begin
       rows_q <= hash_rows;
     end
   end
@@ -280,13 +286,13 @@ module pac_ct_cuckoo
     cuckoo_sched_move_op             = '0;
     cuckoo_sched_move_op.kind        = OpMove;
     cuckoo_sched_move_op.ckey        = walk_ckey_q;
-    cuckoo_sched_move_op.row         = rows_q;
+    cuckoo_sched_move_op.row         = state_q == WalkOffer ? rows_q : hash_rows;
     cuckoo_sched_move_op.stash_index = entry_q;
     cuckoo_sched_move_op.victim_way  = victim_way_q;
     cuckoo_sched_move_op.victim_slot = victim_slot_q;
   end
 
-  assign cuckoo_sched_move_valid = state_q == WalkOffer;
+  assign cuckoo_sched_move_valid = state_q == WalkOffer || rows_ready;
 
   // COUNTER PULSES
   assign cuckoo_regs_move_done   = outcome && !outcome_stale;

@@ -23,7 +23,7 @@ module pac_ct_cuckoo_checker
 );
 
   localparam int AgeWidth = 8;
-  localparam int OfferAfterStash = HashLatency + 2;  // last cycle with an entry to a MOVE offer
+  localparam int OfferAfterStash = HashLatency + 1;  // last cycle with an entry to a MOVE offer
 
   default clocking @(posedge clk);
   endclocking
