@@ -83,6 +83,11 @@ PNR_UNITS ?= pac_pass_sched pac_key_select pac_index_stage pac_spill_table pac_b
 PNR_PARAMETERS := BUCKET_ROWS=512 INDEX_DEPTH=8192 ROB_SLOTS=128
 PNR_CORES ?= 3
 PNR_BLOCKS := $(foreach variant,$(VARIANTS),$(addprefix $(variant)/,$(PNR_UNITS)))
+# Blocks named with a _full suffix keep the full sizes of their unit. The reorder
+# buffer reads no field of its ports that depends on the variant, so V4 stands
+# for both.
+PNR_FULL_BLOCKS ?= v4/pac_result_rob_full
+PNR_BLOCKS += $(PNR_FULL_BLOCKS)
 # Sources of a unit: the package, the common blocks, its own file and the units
 # it instantiates.
 PNR_COMMON_RTL := rtl/pac_pkg.sv $(wildcard rtl/common/*.sv)
@@ -95,12 +100,13 @@ PNR_FLOW_FILES := syn/config.mk syn/pac_unit.sdc syn/pac_top.sdc syn/pnr/floorpl
 PNR_GATE_TEST := single_tenant
 PNR_GATE_SEED := 35
 
-pnr_unit = $(notdir $(1))
+pnr_unit = $(patsubst %_full,%,$(notdir $(1)))
 pnr_variant = $(patsubst %/,%,$(dir $(1)))
 pnr_sdc = syn/$(if $(filter pac_top,$(1)),pac_top,pac_unit).sdc
 pnr_sources = $(PNR_COMMON_RTL) $(patsubst %,rtl/%.sv,$(1) $(PNR_SUBMODULES_$(1)))
 pnr_parameters = $(foreach pair,$(PNR_PARAMETERS),$(if $(shell grep -Eqs \
 	'^\s*parameter\s+(int\s+)?(unsigned\s+)?$(firstword $(subst =, ,$(pair)))\b' rtl/$(1).sv && echo yes),$(pair)))
+pnr_block_parameters = $(if $(filter %_full,$(1)),,$(call pnr_parameters,$(call pnr_unit,$(1))))
 
 .PHONY: pnr pnr-blocks pnr-gate pnr-tools
 .PRECIOUS: $(PNR_DIR)/%/synth/netlist.v $(PNR_DIR)/%/reference/ref.v $(PNR_DIR)/%/flow/done
@@ -127,17 +133,18 @@ $(PNR_DIR)/%/synth/netlist.v: $$(call pnr_sources,$$(call pnr_unit,$$*)) $$(call
 	| pnr-tools
 	@rm -rf $(@D) && mkdir -p $(@D)
 	$(call pnr_synth_run,$(call pnr_unit,$*),rtl/pac_$(call pnr_variant,$*).f,$(call pnr_sdc,$(call \
-	  pnr_unit,$*)),$(@D),$(call pnr_parameters,$(call pnr_unit,$*)))
+	  pnr_unit,$*)),$(@D),$(call pnr_block_parameters,$*))
 
 $(PNR_DIR)/%/reference/ref.v: $$(call pnr_sources,$$(call pnr_unit,$$*)) | pnr-tools
 	@rm -rf $(@D) && mkdir -p $(@D)
 	$(call pnr_ref_run,$(call pnr_unit,$*),rtl/pac_$(call pnr_variant,$*).f,$(@D),$(call \
-	  pnr_parameters,$(call pnr_unit,$*)))
+	  pnr_block_parameters,$*))
 
 $(PNR_DIR)/%/flow/done: $(PNR_DIR)/%/synth/netlist.v $(PNR_FLOW_FILES)
 	@rm -rf $(@D) && mkdir -p $(@D)
 	env MAKEFLAGS= make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
 	  PAC_UNIT=$(call pnr_unit,$*) PAC_VARIANT=$(call pnr_variant,$*) PAC_NETLIST=$(abspath $<) \
+	  PAC_BLOCK=$(notdir $*) \
 	  WORK_HOME=$(abspath $(@D)) NUM_CORES=$(PNR_CORES) $(PNR_FLOW_TOOLS) finish \
 	  > $(@D)/flow.log 2>&1 || { tail -20 $(@D)/flow.log; exit 1; }
 	@touch $@

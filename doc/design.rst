@@ -211,8 +211,10 @@ Slacks are in picoseconds after extraction of the routed wires, all from ``make 
 
 The reduced V4 ``pac_top`` netlist from synthesis runs the top-level test ``single_tenant`` (seed 35) with the platform's cell models, every register starting unknown. A bound checker requires each handshake output, ``key_xoff`` and ``irq`` to be known on every cycle after reset release. The test passed, and 9,944 cycles were checked (``make pnr``).
 
+The reorder buffer is also laid out at full size, as block ``v4/pac_result_rob_full`` of ``make pnr``, with 2,048 slots per source in 64 register files. It reads no field of its ports that depends on the variant, so V4 stands for both. Synthesis gives 36,396 cells and 23,929 um2, of which the register files take 17,612 um2, and the core is 80,900 um2 at 30 % utilization. Each register file has all its pins on one edge, and the router could not clear the M4 spacing in front of them. With a 2 um halo some 5,000 violations were left after 19 iterations, when we stopped the run. With a 6 um halo detailed routing ended with 3,697 violations and unrouted nets, the fewest on the way being 1,366. Setup was met at WC after global routing with 386 ps to spare, but the block has no sign-off figures and no equivalence result, and ``make pnr`` reports it as failing.
+
 What was not run:
 
-- Only the units without a size parameter (pass scheduler, key select, spill table, key buffer, ingress and counters) were laid out at full size, and ``pac_top`` was not laid out whole.
+- Only the units without a size parameter (pass scheduler, key select, spill table, key buffer, ingress and counters) were laid out at full size, the full-size reorder buffer did not route, and ``pac_top`` was not laid out whole.
 - The routed netlists were proved equal to the RTL but not simulated, and the gate-level test ran on the V4 synthesis netlist only.
 - The layouts were checked by the router's own DRC. No separate DRC or LVS deck was run on the GDS.

@@ -31,8 +31,11 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # The key buffer packs its register files among some 20,000 cells. With a 2 um
 # halo the placer left channels of about 2.5 um at their pin edges, which the
-# router could not clear, so that unit gets 6 um.
+# router could not clear, so that unit gets 6 um. The full-size reorder buffer
+# left some 5,000 M4 spacing faults between its 64 register files at 2 um.
 ifeq ($(PAC_UNIT),pac_key_buffer)
+  export MACRO_PLACE_HALO = 6 6
+else ifeq ($(PAC_BLOCK),pac_result_rob_full)
   export MACRO_PLACE_HALO = 6 6
 else
   export MACRO_PLACE_HALO = 2 2
@@ -43,7 +46,12 @@ export GDS_ALLOW_EMPTY = fake.*
 # Utilization counts the macros too, and the banks of fakeram need room
 # between them for the wide read buses.
 PAC_MACRO_UNITS = pac_index_stage pac_bucket_match pac_key_buffer pac_result_rob pac_top
-ifneq ($(filter $(PAC_UNIT),$(PAC_MACRO_UNITS)),)
+# The full-size reorder buffer is mostly its 64 register files, which need
+# channels between them for their pins, so it gets a lower utilization.
+ifeq ($(PAC_BLOCK),pac_result_rob_full)
+  export CORE_UTILIZATION ?= 30
+  export PLACE_DENSITY ?= 0.60
+else ifneq ($(filter $(PAC_UNIT),$(PAC_MACRO_UNITS)),)
   export CORE_UTILIZATION ?= 40
   export PLACE_DENSITY ?= 0.60
 else

@@ -49,7 +49,7 @@ The interface is specified in `doc/interface.rst` and the design in `doc/design.
 - `mutants` applies the planted faults of `dv/mutants/mutants.tsv`, which are deliberate test bugs, to copies of the RTL and runs the test named for each.
 - `coverage` measures line and branch coverage of the RTL in Verilator and checks the cover points of the test plan.
 
-`make synth` (full-size synthesis at the slow corner), `make pnr` and `make model` (protocol models) run outside CI. The block is far past 40,000 cells, so `make pnr` lays it out unit by unit, all eleven units in V4 and V6, from one `syn/config.mk` and one SDC, at reduced sizes (512 bucket rows, 8K index entries and 128 reorder slots per source). It proves each routed netlist equal to its RTL and runs the synthesized reduced V4 `pac_top` through one top-level test from unknown register values.
+`make synth` (full-size synthesis at the slow corner), `make pnr` and `make model` (protocol models) run outside CI. The block is far past 40,000 cells, so `make pnr` lays it out unit by unit, all eleven units in V4 and V6, from one `syn/config.mk` and one SDC, at reduced sizes (512 bucket rows, 8K index entries and 128 reorder slots per source), and the reorder buffer also at full size in V4. It proves each routed netlist equal to its RTL and runs the synthesized reduced V4 `pac_top` through one top-level test from unknown register values.
 
 ## Measured results
 
@@ -71,6 +71,7 @@ Every figure below was measured by the target named beside it on the current sou
 | Line and branch coverage of the RTL | at least 90% each | 99.8% and 99.8% (V4), 99.8% and 99.5% (V6), every point missed unreachable | `make coverage` |
 | Full-size V4 synthesis at the slow corner, 450 MHz, slack by synthesis's layout estimate after its own sizing and buffering | no negative slack | 204,717 cells, met, worst path +0.7 ps in the key buffer (conversion order to `key_xoff`), every register path outside the key buffer above +16.9 ps | `make synth` |
 | Layout at reduced sizes, WC and BC corners, 450 MHz | routed, no DRC, no negative slack, equal to RTL | met by all 22 unit layouts (11 units, V4 and V6), worst setup +115.9 ps, worst hold +11.5 ps | `make pnr` |
+| Layout of the full-size reorder buffer (2,048 slots per source, 64 register files), WC and BC corners, 450 MHz | routed, no DRC, no negative slack, equal to RTL | missed: detailed routing ended with 3,697 violations and unrouted nets (fewest 1,366), so no sign-off or equivalence, setup +386 ps at WC after global routing | `make pnr`, block `v4/pac_result_rob_full` |
 | Synthesized reduced V4 netlist from unknown register values | passes one top-level test, every control output known after reset | `single_tenant` passes, 9,944 cycles checked | `make pnr` |
 
 The unit figures of the layout are in `doc/design.rst`, and the open items in `doc/known_issues.rst`.
