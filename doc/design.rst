@@ -128,7 +128,7 @@ The recirculation loop from one grant of a chained key to the next is 13 cycles,
 Key buffer
 ----------
 
-``pac_key_buffer`` holds the key and context RAMs, the free list and a wait list and a ready list per tenant. The admission budget sits in ``pac_key_budget``, which it instantiates, so ``pac_key_buffer`` stays the layout unit. The budget unit counts the ordinary keys of each tenant, the headroom keys of each tenant and source and the shared entries in use, decides the conversions, and registers the admission flags, ``key_xoff``, the empty flags, ``shared_free`` and the number of held headroom keys for the register block. The admission flags are one per tenant for an ordinary key, one per source for a free headroom entry and one per tenant for room under the tenant's cap of three headroom keys, and the ingress admits a headroom key only where the last two agree.
+``pac_key_buffer`` holds the key and context RAMs, the free list and a wait list and a ready list per tenant. The admission budget sits in ``pac_key_budget``, which it instantiates, so ``pac_key_buffer`` stays the layout unit. The budget unit counts the ordinary keys of each tenant, the headroom keys of each tenant and source and the shared entries in use, decides the conversions, and registers the admission flags, ``key_xoff``, the empty flags, ``shared_free`` and the number of held headroom keys for the register block. The admission flags are one per tenant for an ordinary key, one per source for a free headroom entry and one per tenant for room under the tenant's cap of three headroom keys, and the ingress admits a headroom key only where the last two agree. We cap the headroom keys of a tenant rather than count them against its ``LIMIT``, because the cap compares a count taken from registers with a constant, away from the budget sums whose paths set the timing of the unit, and a tenant on one source, which can hold at most three anyway, sees no change.
 
 The release of an entry must reach ``key_xoff`` and the admission flags in the same cycle, so the release path is the longest in the unit. We keep the per-entry read out of it:
 
