@@ -319,7 +319,9 @@ module pac_ct_aging
     end
   end
 
-  assign event_tvalid = queue_count_q != '0;
+  // The valid is gated by the reset as well, so that it is low from the first
+  // edge in reset even when the count starts at a random value.
+  assign event_tvalid = rst_n && queue_count_q != '0;
   assign event_tdata  = EventTdataWidth'(queue_entry_q[queue_read_q]);
 
 endmodule

@@ -87,34 +87,43 @@ module pac_ct_ingress
 
   // ADMISSION
   // A key enters CI1 only when the queue can take it behind every op already
-  // in CI1 to CI3, counted from registers alone. Mailbox ops are counted too,
-  // which costs at most a cycle per command. A waiting mailbox command goes
-  // first, so a steady key stream cannot hold it off.
+  // in CI1 to CI3, counted in one register. Mailbox ops are counted too,
+  // which costs at most a cycle per command. A mailbox command is turned into
+  // its op at its handshake and enters CI1 in the next cycle ahead of the slice
+  // head, so a steady key stream cannot hold it off.
   logic [KeyQueueCountWidth-1:0] queue_count_q;
   logic                          valid_ci1;
   logic                          valid_ci2;
   logic                          valid_ci3;
   logic                          mailbox_busy_q;
+  logic                          mailbox_fire;
   logic                          mailbox_take_ci0;
-  logic [         RoomWidth-1:0] queue_claimed;
+  logic [         RoomWidth-1:0] queue_claimed_q;  // ops in CI1 to CI3 and the queue
   logic                          queue_room;
 
-  assign queue_claimed = RoomWidth'(queue_count_q) + RoomWidth'(valid_ci1) + RoomWidth'(valid_ci2)
-      + RoomWidth'(valid_ci3);
-  assign queue_room = queue_claimed < RoomWidth'(KeyQueueDepth);
+  assign queue_room = queue_claimed_q < RoomWidth'(KeyQueueDepth);
 
   assign ingress_regs_mailbox_ready = !mailbox_busy_q && !table_clear_busy;
-  assign mailbox_take_ci0 = regs_ingress_mailbox_valid && ingress_regs_mailbox_ready;
+  assign mailbox_fire = regs_ingress_mailbox_valid && ingress_regs_mailbox_ready;
   assign head_take_ci0 = head_valid_ci0 && queue_room && !mailbox_take_ci0;
 
-  // CANONICAL KEY AND CLASS, CI0
-  pac_ct_packet_t     packet_ci0;
-  logic               from_hi_ci0;
-  pac_ct_ingress_op_t op_ci0;
-
-  assign packet_ci0 = mailbox_take_ci0 ? regs_ingress_mailbox.packet : head_packet_ci0;
-  assign from_hi_ci0 = {packet_ci0.src_addr, packet_ci0.src_port}
-      > {packet_ci0.dst_addr, packet_ci0.dst_port};
+  // CANONICAL KEY AND CLASS
+  // Keys and mailbox commands have a comparator each, so that the select
+  // between them comes last in CI0.
+  function automatic pac_ct_ingress_op_t canonical_op(
+      logic [TenantWidth-1:0] tenant, logic [ProtocolWidth-1:0] protocol,
+      logic [EndpointWidth-1:0] source, logic [EndpointWidth-1:0] destination);
+    pac_ct_ingress_op_t op;
+    logic               from_hi;
+    from_hi                            = source > destination;
+    op                                 = '0;
+    op.ckey.tenant                     = tenant;
+    op.ckey.protocol                   = protocol;
+    {op.ckey.lo_addr, op.ckey.lo_port} = from_hi ? destination : source;
+    {op.ckey.hi_addr, op.ckey.hi_port} = from_hi ? source : destination;
+    op.from_hi                         = from_hi;
+    return op;
+  endfunction
 
   function automatic pac_ct_class_e packet_class(logic [ProtocolWidth-1:0] protocol,
                                                  logic [FlagsWidth-1:0] flags);
@@ -143,26 +152,64 @@ module pac_ct_ingress
     endcase
   endfunction
 
+  // MAILBOX OP, AT THE HANDSHAKE
+  pac_ct_packet_t                         mailbox_packet;
+  pac_ct_ingress_op_t                     mailbox_op;
+  pac_ct_ingress_op_t                     mailbox_op_ci0;
+  logic               [EndpointWidth-1:0] mailbox_source;
+  logic               [EndpointWidth-1:0] mailbox_destination;
+
+  assign mailbox_packet = regs_ingress_mailbox.packet;
+  assign mailbox_source = {mailbox_packet.src_addr, mailbox_packet.src_port};
+  assign mailbox_destination = {mailbox_packet.dst_addr, mailbox_packet.dst_port};
+
   always_comb begin
-    op_ci0               = '0;
-    op_ci0.ckey.tenant   = packet_ci0.tenant;
-    op_ci0.ckey.protocol = packet_ci0.protocol;
-    op_ci0.ckey.lo_addr  = from_hi_ci0 ? packet_ci0.dst_addr : packet_ci0.src_addr;
-    op_ci0.ckey.lo_port  = from_hi_ci0 ? packet_ci0.dst_port : packet_ci0.src_port;
-    op_ci0.ckey.hi_addr  = from_hi_ci0 ? packet_ci0.src_addr : packet_ci0.dst_addr;
-    op_ci0.ckey.hi_port  = from_hi_ci0 ? packet_ci0.src_port : packet_ci0.dst_port;
-    op_ci0.from_hi       = from_hi_ci0;
-    if (mailbox_take_ci0) begin
-      op_ci0.kind = command_kind(regs_ingress_mailbox.command);
-      op_ci0.insert_state = regs_ingress_mailbox.command == CommandInsert
-          ? regs_ingress_mailbox.insert_state : pac_ct_state_e'('0);
-    end else begin
-      op_ci0.kind      = OpKey;
-      op_ci0.tcp_class = packet_class(packet_ci0.protocol, packet_ci0.tcp_flags);
-      op_ci0.create    = packet_ci0.create;
-      op_ci0.tag       = packet_ci0.tag;
+    mailbox_op = canonical_op(mailbox_packet.tenant, mailbox_packet.protocol, mailbox_source,
+                              mailbox_destination);
+    mailbox_op.kind = command_kind(regs_ingress_mailbox.command);
+    if (regs_ingress_mailbox.command == CommandInsert) begin
+      mailbox_op.insert_state = regs_ingress_mailbox.insert_state;
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mailbox_take_ci0 <= 1'b0;
+    end else begin
+      mailbox_take_ci0 <= mailbox_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mailbox_fire) begin
+      mailbox_op_ci0 <= mailbox_op;
+    end
+  end
+
+  // The mailbox packet's flags, create bit and tag are zero and unused.
+  logic unused_mailbox_bits;
+
+  assign unused_mailbox_bits = ^{mailbox_packet.tcp_flags, mailbox_packet.create, mailbox_packet.tag};
+
+  // KEY OP, CI0
+  logic               [EndpointWidth-1:0] head_source_ci0;
+  logic               [EndpointWidth-1:0] head_destination_ci0;
+  pac_ct_ingress_op_t                     key_op_ci0;
+  pac_ct_ingress_op_t                     op_ci0;
+
+  assign head_source_ci0 = {head_packet_ci0.src_addr, head_packet_ci0.src_port};
+  assign head_destination_ci0 = {head_packet_ci0.dst_addr, head_packet_ci0.dst_port};
+
+  always_comb begin
+    key_op_ci0 = canonical_op(head_packet_ci0.tenant, head_packet_ci0.protocol, head_source_ci0,
+                              head_destination_ci0);
+    key_op_ci0.kind = OpKey;
+    key_op_ci0.tcp_class = packet_class(head_packet_ci0.protocol, head_packet_ci0.tcp_flags);
+    key_op_ci0.create = head_packet_ci0.create;
+    key_op_ci0.tag = head_packet_ci0.tag;
+  end
+
+  assign op_ci0 = mailbox_take_ci0 ? mailbox_op_ci0 : key_op_ci0;
 
   // CI1, HASH INPUT
   pac_ct_ingress_op_t op_ci1;
@@ -284,6 +331,15 @@ module pac_ct_ingress
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      queue_claimed_q <= '0;
+    end else begin
+      queue_claimed_q <= queue_claimed_q + RoomWidth'(head_take_ci0 || mailbox_take_ci0)
+          - RoomWidth'(key_issue) - RoomWidth'(mailbox_arrive_ci3);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       queue_count_q <= '0;
       queue_read_q  <= '0;
       queue_write_q <= '0;
@@ -309,7 +365,8 @@ module pac_ct_ingress
 
   // MAILBOX OP
   // One command is pending at a time, so the register is free whenever a
-  // command arrives. The busy flag covers the command from its take to its issue.
+  // command arrives. The busy flag covers the command from its handshake to its
+  // issue.
   logic       mailbox_valid_q;
   pac_ct_op_t mailbox_op_q;
   logic       mailbox_issue;
@@ -321,7 +378,7 @@ module pac_ct_ingress
       mailbox_busy_q  <= 1'b0;
       mailbox_valid_q <= 1'b0;
     end else begin
-      if (mailbox_take_ci0) begin
+      if (mailbox_fire) begin
         mailbox_busy_q <= 1'b1;
       end else if (mailbox_issue) begin
         mailbox_busy_q <= 1'b0;

@@ -3,43 +3,45 @@ module pac_ct_ingress_checker
   import pac_ct_pkg::*;
 #(
     parameter int ROWS_PER_WAY = RowsPerWayDefault,
-    parameter int KEY_QUEUE_DEPTH = 8
+    parameter int KEY_QUEUE_DEPTH = 8,
+    parameter int QUEUE_COUNT_WIDTH = 4
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic key_tvalid,
-    input logic key_tready,
-    input logic [KeyTdataWidth-1:0] key_tdata,
-    input logic regs_enable,
-    input logic [Ways-1:0][HashKeyWidth-1:0] regs_hash_key,
-    input logic table_clear_busy,
-    input logic regs_ingress_mailbox_valid,
-    input pac_ct_mailbox_t regs_ingress_mailbox,
-    input logic ingress_regs_mailbox_ready,
-    input logic ingress_sched_key_valid,
-    input pac_ct_op_t ingress_sched_key_op,
-    input logic sched_ingress_key_ready,
-    input logic ingress_sched_mailbox_valid,
-    input pac_ct_op_t ingress_sched_mailbox_op,
-    input logic sched_ingress_mailbox_ready,
-    input logic head_valid_ci0,
-    input logic head_take_ci0,
-    input logic mailbox_take_ci0,
-    input logic valid_ci1,
-    input logic valid_ci2,
-    input logic valid_ci3,
-    input logic [Ways-1:0] hash_valid_ci3,
-    input pac_ct_op_t op_full_ci3,
-    input logic key_arrive_ci3,
-    input logic mailbox_arrive_ci3,
-    input logic [$clog2(KEY_QUEUE_DEPTH+1)-1:0] queue_count_q,
-    input logic queue_push,
-    input logic queue_pop,
-    input logic mailbox_busy_q,
-    input logic mailbox_valid_q
+    input logic                                                      clk,
+    input logic                                                      rst_n,
+    input logic                                                      key_tvalid,
+    input logic                                                      key_tready,
+    input logic            [    KeyTdataWidth-1:0]                   key_tdata,
+    input logic                                                      regs_enable,
+    input logic            [             Ways-1:0][HashKeyWidth-1:0] regs_hash_key,
+    input logic                                                      table_clear_busy,
+    input logic                                                      regs_ingress_mailbox_valid,
+    input pac_ct_mailbox_t                                           regs_ingress_mailbox,
+    input logic                                                      ingress_regs_mailbox_ready,
+    input logic                                                      ingress_sched_key_valid,
+    input pac_ct_op_t                                                ingress_sched_key_op,
+    input logic                                                      sched_ingress_key_ready,
+    input logic                                                      ingress_sched_mailbox_valid,
+    input pac_ct_op_t                                                ingress_sched_mailbox_op,
+    input logic                                                      sched_ingress_mailbox_ready,
+    input logic                                                      head_valid_ci0,
+    input logic                                                      head_take_ci0,
+    input logic                                                      mailbox_take_ci0,
+    input logic                                                      valid_ci1,
+    input logic                                                      valid_ci2,
+    input logic                                                      valid_ci3,
+    input logic            [             Ways-1:0]                   hash_valid_ci3,
+    input pac_ct_op_t                                                op_full_ci3,
+    input logic                                                      key_arrive_ci3,
+    input logic                                                      mailbox_arrive_ci3,
+    input logic            [QUEUE_COUNT_WIDTH-1:0]                   queue_count_q,
+    input logic                                                      queue_push,
+    input logic                                                      queue_pop,
+    input logic                                                      mailbox_busy_q,
+    input logic                                                      mailbox_valid_q,
+    input logic            [  QUEUE_COUNT_WIDTH:0]                   queue_claimed_q
 );
 
-  localparam int QueueCountWidth = $clog2(KEY_QUEUE_DEPTH + 1);
+  localparam int QueueCountWidth = QUEUE_COUNT_WIDTH;
   localparam int ClaimWidth = QueueCountWidth + 2;
   localparam int KeyToScheduler = 4;  // handshake to the op at the scheduler, idle
   localparam int ShadowDepth = 16;
@@ -72,13 +74,13 @@ module pac_ct_ingress_checker
   // The source is the low endpoint when it is less than or equal to the
   // destination. The class follows the flags for TCP alone.
   function automatic pac_ct_op_t reference_key_op(pac_ct_packet_t packet);
-    pac_ct_op_t op;
-    logic [EndpointWidth-1:0] source;
-    logic [EndpointWidth-1:0] destination;
-    logic fin;
-    logic syn;
-    logic rst;
-    logic ack;
+    pac_ct_op_t                     op;
+    logic       [EndpointWidth-1:0] source;
+    logic       [EndpointWidth-1:0] destination;
+    logic                           fin;
+    logic                           syn;
+    logic                           rst;
+    logic                           ack;
     source = {packet.src_addr, packet.src_port};
     destination = {packet.dst_addr, packet.dst_port};
     op = '0;
@@ -106,8 +108,8 @@ module pac_ct_ingress_checker
 
   function automatic logic [Ways-1:0][RowFieldWidth-1:0] reference_rows(
       pac_ct_ckey_t ckey, logic [Ways-1:0][HashKeyWidth-1:0] secret);
-    logic [Ways-1:0][RowFieldWidth-1:0] rows;
-    logic [HashWidth-1:0] hash;
+    logic [     Ways-1:0][RowFieldWidth-1:0] rows;
+    logic [HashWidth-1:0]                    hash;
     for (int way = 0; way < Ways; way++) begin
       hash = reference_hash(ckey, secret[way]);
       rows[way] = RowFieldWidth'(hash % HashWidth'(ROWS_PER_WAY));
@@ -221,6 +223,10 @@ module pac_ct_ingress_checker
   a_queue_never_underflows :
   assert property (queue_pop |-> queue_count_q != '0)
   else $error("key op queue popped while empty");
+
+  a_claimed_register :
+  assert property (ClaimWidth'(queue_claimed_q) == claimed)
+  else $error("claim register %0d, %0d ops claimed", queue_claimed_q, claimed);
 
   a_admission_leaves_room :
   assert property (head_take_ci0 |-> claimed < ClaimWidth'(KEY_QUEUE_DEPTH))
@@ -409,7 +415,7 @@ module pac_ct_ingress_checker
   else $error("second mailbox command taken while one is held");
 
   a_mailbox_take_is_fire :
-  assert property (mailbox_take_ci0 == mailbox_fire)
+  assert property (mailbox_take_ci0 == $past(mailbox_fire))
   else $error("mailbox take out of step with its handshake");
 
   a_mailbox_register_free :
@@ -454,6 +460,7 @@ module pac_ct_ingress_checker
 endmodule
 
 bind pac_ct_ingress pac_ct_ingress_checker #(
-    .ROWS_PER_WAY   (ROWS_PER_WAY),
-    .KEY_QUEUE_DEPTH(KeyQueueDepth)
+    .ROWS_PER_WAY     (ROWS_PER_WAY),
+    .KEY_QUEUE_DEPTH  (KeyQueueDepth),
+    .QUEUE_COUNT_WIDTH(KeyQueueCountWidth)
 ) u_checker (.*);
