@@ -179,10 +179,15 @@ module tb_ct_track;
   // STIMULUS STATE
   logic [StampWidth-1:0] tick;
   logic [Tenants-1:0] epochs;
-  int unsigned tick_spent;
+  int unsigned tick_spent = 0;
   logic [1:0] key_history;  // keys presented one and two cycles ago
-  int unsigned occupancy;  // results in the queue by the model
+  int unsigned occupancy = 0;  // results in the queue by the model
   bit random_mode;
+  int unsigned conn_serial = 0;
+  int model_count[Tenants];  // counts and charges of the model, from the last snapshot
+  int model_charge[Tenants];
+  bit table_check_due = 0;
+  bit clear_due = 0;
   int unsigned key_rows;  // rows the keys hash into, so that ops collide constantly
   conn_t pool[PoolSize];
   logic [AddrWidth-1:0] addresses[6];
@@ -197,33 +202,36 @@ module tb_ct_track;
   int unsigned advance_percent;
   int unsigned advance_max;
   int unsigned toggle_permille;
-  int unsigned stall_left;
+  int unsigned register_permille;
+  int unsigned timeout_max;
+  int unsigned stall_left = 0;
 
   // STATISTICS
-  int unsigned cycle;
-  int unsigned errors;
-  int unsigned ops_presented;
-  int unsigned checked_commits;
-  int unsigned results_popped;
-  int unsigned kind_seen[7];
-  int unsigned key_status_seen[6];
-  int unsigned mailbox_seen[4][6];
-  int unsigned move_seen[3];
-  int unsigned move_dead_entry;
-  int unsigned move_dead_victim;
-  int unsigned cause_seen[3];
-  int unsigned scan_removals;
-  int unsigned scan_multi_tenant;
-  int unsigned stash_creates;
-  int unsigned stash_full_at_cap;
-  int unsigned reuse_in_stash;
-  int unsigned row_writes;
-  int unsigned stash_writes;
-  int unsigned no_write_hits;
-  int unsigned back_to_back;
-  int unsigned full_queue_cycles;
-  int unsigned stalled_results;
-  int unsigned resets;
+  int unsigned cycle = 0;
+  int unsigned errors = 0;
+  int unsigned ops_presented = 0;
+  int unsigned checked_commits = 0;
+  int unsigned results_popped = 0;
+  int unsigned kind_seen[7] = '{default: 0};
+  int unsigned key_status_seen[6] = '{default: 0};
+  int unsigned mailbox_seen[4][6] = '{default: 0};
+  int unsigned move_seen[3] = '{default: 0};
+  int unsigned move_dead_entry = 0;
+  int unsigned move_dead_victim = 0;
+  int unsigned cause_seen[3] = '{default: 0};
+  int unsigned scan_removals = 0;
+  int unsigned scan_multi_tenant = 0;
+  int unsigned stash_creates = 0;
+  int unsigned stash_full_at_cap = 0;
+  int unsigned reuse_in_stash = 0;
+  int unsigned row_writes = 0;
+  int unsigned stash_writes = 0;
+  int unsigned no_write_hits = 0;
+  int unsigned back_to_back = 0;
+  int unsigned full_queue_cycles = 0;
+  int unsigned stalled_results = 0;
+  int unsigned resets = 0;
+  int unsigned register_changes = 0;
 
   // HELPERS
   function automatic int unsigned chance(int unsigned percent);
@@ -237,10 +245,12 @@ module tb_ct_track;
   endtask
 
   function automatic logic [AddrWidth-1:0] random_address();
+    /* verilator no_inline_task */
     return AddrWidth'({$urandom(), $urandom(), $urandom(), $urandom()});
   endfunction
 
   function automatic pac_ct_ckey_t ckey_of(conn_t conn);
+    /* verilator no_inline_task */
     pac_ct_ckey_t ckey;
     ckey.tenant   = conn.tenant;
     ckey.protocol = conn.protocol;
@@ -260,6 +270,7 @@ module tb_ct_track;
 
   // The packet's source is the hi endpoint, for either direction of the connection
   function automatic logic source_hi(conn_t conn, bit reply);
+    /* verilator no_inline_task */
     logic [EndpointWidth-1:0] source, destination;
     source = reply ? {conn.dst_addr, conn.dst_port} : {conn.src_addr, conn.src_port};
     destination = reply ? {conn.src_addr, conn.src_port} : {conn.dst_addr, conn.dst_port};
@@ -267,7 +278,9 @@ module tb_ct_track;
   endfunction
 
   // Rows of a key by a hash of our own, the unit never hashes
-  function automatic logic [RowFieldWidth-1:0] row_of(pac_ct_ckey_t ckey, int way);
+  function automatic logic [RowFieldWidth-1:0] row_of(pac_ct_ckey_t ckey, int way,
+                                                       int unsigned rows);
+    /* verilator no_inline_task */
     logic [CkeyWidth-1:0] bits;
     logic [31:0] hash;
     bits = ckey;
@@ -277,10 +290,11 @@ module tb_ct_track;
       hash = hash ^ (hash >> 13);
     end
     hash = hash ^ (hash >> 16);
-    return RowFieldWidth'(hash % key_rows);
+    return RowFieldWidth'(hash % rows);
   endfunction
 
   function automatic pac_ct_class_e class_of(logic [FlagsWidth-1:0] flags);
+    /* verilator no_inline_task */
     if (flags[FlagRst]) return ClassRst;
     if (flags[FlagSyn] && flags[FlagAck]) return ClassSynAck;
     if (flags[FlagSyn]) return ClassSyn;
@@ -291,6 +305,7 @@ module tb_ct_track;
 
   // Flags of a class, with some of the ignored bits set
   function automatic logic [FlagsWidth-1:0] flags_of(pac_ct_class_e tcp_class);
+    /* verilator no_inline_task */
     logic [FlagsWidth-1:0] flags;
     flags = 8'($urandom()) & 8'b1110_1000;
     case (tcp_class)
@@ -320,22 +335,36 @@ module tb_ct_track;
     return conn;
   endfunction
 
-  // A connection whose rows are the given ones (negative for any), not yet in the model
-  function automatic conn_t conn_at(logic [TenantWidth-1:0] tenant, logic [ProtocolWidth-1:0] protocol,
-                                    int row0, int row1);
+  // A connection whose rows are the given ones (negative for any). Its source port is
+  // unique to the serial number and its destination port is above every other port in
+  // use, so no other connection of the run has its key.
+  function automatic conn_t conn_at(logic [TenantWidth-1:0] tenant,
+                                    logic [ProtocolWidth-1:0] protocol, int row0, int row1,
+                                    int unsigned rows, logic [AddrWidth-1:0] source,
+                                    logic [AddrWidth-1:0] destination, int unsigned serial);
+    /* verilator no_inline_task */
     conn_t conn;
     pac_ct_ckey_t ckey;
+    conn.tenant   = tenant;
+    conn.protocol = protocol;
+    conn.src_addr = source;
+    conn.dst_addr = destination;
+    conn.src_port = PortWidth'(1000 + serial % 30000);
     for (int attempt = 0; attempt < 100000; attempt++) begin
-      conn = random_conn(tenant, protocol);
-      conn.src_port = PortWidth'($urandom());
-      conn.dst_port = PortWidth'($urandom());
+      conn.dst_port = PortWidth'($urandom_range(65535, 40000));
       ckey = ckey_of(conn);
-      if ((row0 < 0 || row_of(ckey, 0) == row0) && (row1 < 0 || row_of(ckey, 1) == row1) &&
-          !model_holds(ckey))
+      if ((row0 < 0 || row_of(ckey, 0, rows) == row0) && (row1 < 0 || row_of(ckey, 1, rows) == row1))
         return conn;
     end
     $fatal(1, "TEST FAILED tb_ct_track: no key found for rows %0d %0d", row0, row1);
     return conn;
+  endfunction
+
+  function automatic conn_t new_conn(logic [TenantWidth-1:0] tenant,
+                                     logic [ProtocolWidth-1:0] protocol, int row0, int row1);
+    conn_serial++;
+    return conn_at(tenant, protocol, row0, row1, key_rows, addresses[$urandom_range(5, 0)],
+                  addresses[$urandom_range(5, 0)], conn_serial);
   endfunction
 
   function automatic logic [TenantWidth-1:0] random_tenant();
@@ -351,8 +380,10 @@ module tb_ct_track;
   endfunction
 
   // OP BUILDERS
+  // Rows are filled in as the op is presented, from its key.
   function automatic pac_ct_op_t key_op(conn_t conn, bit reply, logic [FlagsWidth-1:0] flags,
                                         bit create);
+    /* verilator no_inline_task */
     pac_ct_op_t op;
     op = '0;
     op.kind = OpKey;
@@ -361,31 +392,27 @@ module tb_ct_track;
     op.tcp_class = (conn.protocol == ProtocolTcp) ? class_of(flags) : ClassNone;
     op.create = create;
     op.tag = TagWidth'($urandom());
-    op.row[0] = row_of(op.ckey, 0);
-    op.row[1] = row_of(op.ckey, 1);
     return op;
   endfunction
 
   function automatic pac_ct_op_t mailbox_op(pac_ct_op_e kind, conn_t conn, bit reply,
                                             pac_ct_state_e state);
+    /* verilator no_inline_task */
     pac_ct_op_t op;
     op = '0;
     op.kind = kind;
     op.ckey = ckey_of(conn);
     op.from_hi = source_hi(conn, reply);
     if (kind == OpInsert) op.insert_state = state;
-    op.row[0] = row_of(op.ckey, 0);
-    op.row[1] = row_of(op.ckey, 1);
     return op;
   endfunction
 
   function automatic pac_ct_op_t move_op(int index, pac_ct_ckey_t ckey, int way, int slot);
+    /* verilator no_inline_task */
     pac_ct_op_t op;
     op = '0;
     op.kind = OpMove;
     op.ckey = ckey;
-    op.row[0] = row_of(ckey, 0);
-    op.row[1] = row_of(ckey, 1);
     op.stash_index = StashIndexWidth'(index);
     op.victim_way = way[0];
     op.victim_slot = SlotWidth'(slot);
@@ -393,6 +420,7 @@ module tb_ct_track;
   endfunction
 
   function automatic pac_ct_op_t scan_op(int row);
+    /* verilator no_inline_task */
     pac_ct_op_t op;
     op = '0;
     op.kind = OpScan;
@@ -403,20 +431,6 @@ module tb_ct_track;
   endfunction
 
   // MODEL QUERIES
-  function automatic bit model_holds(pac_ct_ckey_t ckey);
-    for (int way = 0; way < Ways; way++) begin
-      for (int slot = 0; slot < SlotsPerRow; slot++) begin
-        for (int row = 0; row < TableRows; row++) begin
-          if (model_rows[way][row][slot].valid && model_rows[way][row][slot].ckey == ckey) return 1;
-        end
-      end
-    end
-    for (int index = 0; index < StashEntries; index++) begin
-      if (model_stash[index].entry.valid && model_stash[index].entry.ckey == ckey) return 1;
-    end
-    return 0;
-  endfunction
-
   function automatic int stash_index_of(pac_ct_ckey_t ckey);
     for (int index = 0; index < StashEntries; index++) begin
       if (model_stash[index].entry.valid && model_stash[index].entry.ckey == ckey) return index;
@@ -458,6 +472,7 @@ module tb_ct_track;
   endfunction
 
   function automatic bit flushed(pac_ct_entry_t entry, pac_ct_op_t op);
+    /* verilator no_inline_task */
     return entry.epoch != op.epochs[entry.ckey.tenant];
   endfunction
 
@@ -473,6 +488,7 @@ module tb_ct_track;
   endfunction
 
   function automatic pac_ct_event_t event_of(pac_ct_entry_t entry, pac_ct_cause_e cause);
+    /* verilator no_inline_task */
     pac_ct_event_t event_word;
     event_word.cause = cause;
     event_word.state = entry.state;
@@ -494,6 +510,7 @@ module tb_ct_track;
 
   // TCP STATE TABLE, -1 FOR INVALID
   function automatic int tcp_next(pac_ct_state_e state, pac_ct_class_e tcp_class, bit reply);
+    /* verilator no_inline_task */
     case (tcp_class)
       ClassRst: return int'(StateClose);
       ClassSynAck:
@@ -566,6 +583,7 @@ module tb_ct_track;
   endtask
 
   function automatic pac_ct_cause_e death_cause(pac_ct_entry_t entry, pac_ct_op_t op);
+    /* verilator no_inline_task */
     return flushed(entry, op) ? CauseFlushed : CauseAged;
   endfunction
 
@@ -624,6 +642,7 @@ module tb_ct_track;
   endtask
 
   function automatic pac_ct_entry_t fresh_entry(pac_ct_op_t op, pac_ct_state_e state);
+    /* verilator no_inline_task */
     pac_ct_entry_t entry;
     entry.valid = 1'b1;
     entry.epoch = op.epochs[op.ckey.tenant];
@@ -850,8 +869,26 @@ module tb_ct_track;
     int slot;
     slot = cycle % History;
     for (int tenant = 0; tenant < Tenants; tenant++) begin
-      snap_count[slot][tenant]  = CountWidth'(count_of(tenant));
-      snap_charge[slot][tenant] = ChargeWidth'(charge_of(tenant));
+      model_count[tenant]  = 0;
+      model_charge[tenant] = 0;
+    end
+    for (int way = 0; way < Ways; way++) begin
+      for (int row = 0; row < TableRows; row++) begin
+        for (int slot_index = 0; slot_index < SlotsPerRow; slot_index++) begin
+          if (model_rows[way][row][slot_index].valid)
+            model_count[model_rows[way][row][slot_index].ckey.tenant]++;
+        end
+      end
+    end
+    for (int index = 0; index < StashEntries; index++) begin
+      if (model_stash[index].entry.valid) begin
+        model_count[model_stash[index].entry.ckey.tenant]++;
+        model_charge[model_stash[index].charge]++;
+      end
+    end
+    for (int tenant = 0; tenant < Tenants; tenant++) begin
+      snap_count[slot][tenant]  = CountWidth'(model_count[tenant]);
+      snap_charge[slot][tenant] = ChargeWidth'(model_charge[tenant]);
     end
     for (int index = 0; index < StashEntries; index++) snap_stash[slot][index] = model_stash[index];
     snap_used[slot] = stash_used();
@@ -859,10 +896,12 @@ module tb_ct_track;
 
   // COMPARES
   function automatic bit entries_equal(pac_ct_entry_t seen, pac_ct_entry_t want);
+    /* verilator no_inline_task */
     return seen.valid == want.valid && (!want.valid || seen == want);
   endfunction
 
   function automatic bit rows_equal(pac_ct_row_t seen, pac_ct_row_t want);
+    /* verilator no_inline_task */
     for (int slot = 0; slot < SlotsPerRow; slot++) begin
       if (!entries_equal(seen[slot], want[slot])) return 0;
     end
@@ -870,6 +909,7 @@ module tb_ct_track;
   endfunction
 
   function automatic string entry_text(pac_ct_entry_t entry);
+    /* verilator no_inline_task */
     if (!entry.valid) return "empty";
     return $sformatf("t%0d p%0d %h:%0d-%h:%0d st%0d stamp %0d ep%0d hi%0d", entry.ckey.tenant,
                      entry.ckey.protocol, entry.ckey.lo_addr, entry.ckey.lo_port,
@@ -878,6 +918,7 @@ module tb_ct_track;
   endfunction
 
   function automatic string row_text(pac_ct_row_t row);
+    /* verilator no_inline_task */
     string text;
     text = "";
     for (int slot = 0; slot < SlotsPerRow; slot++)
@@ -1085,6 +1126,7 @@ module tb_ct_track;
   endtask
 
   function automatic string result_text(logic [ResultTdataWidth-1:0] data);
+    /* verilator no_inline_task */
     pac_ct_result_t result;
     result = pac_ct_result_t'(data[$bits(pac_ct_result_t)-1:0]);
     return $sformatf("status %0d state %0d reply %0d tenant %0d tag %h", result.status,
@@ -1103,6 +1145,10 @@ module tb_ct_track;
   endtask
 
   task automatic present(pac_ct_op_t op);
+    if (op.kind != OpScan) begin
+      op.row[0] = row_of(op.ckey, 0, key_rows);
+      op.row[1] = row_of(op.ckey, 1, key_rows);
+    end
     op.tick = tick;
     op.epochs = epochs;
     table_track_op_valid_ct0 = 1'b1;
@@ -1119,6 +1165,7 @@ module tb_ct_track;
   endtask
 
   function automatic pac_ct_op_t junk_op();
+    /* verilator no_inline_task */
     logic [$bits(pac_ct_op_t)-1:0] bits;
     bits = '0;
     for (int word = 0; word < ($bits(pac_ct_op_t) + 31) / 32; word++) begin
@@ -1128,6 +1175,7 @@ module tb_ct_track;
   endfunction
 
   function automatic pac_ct_row_t junk_row();
+    /* verilator no_inline_task */
     logic [RowWidth-1:0] bits;
     bits = '0;
     for (int word = 0; word < (RowWidth + 31) / 32; word++) begin
@@ -1176,7 +1224,6 @@ module tb_ct_track;
       end
       if (pick < 92) return mailbox_op(OpDelete, conn, $urandom_range(1, 0), StateNone);
       op = mailbox_op(OpFlush, conn, 0, StateNone);
-      op.row = '0;
       op.from_hi = 1'b0;
       op.ckey = '0;
       op.ckey.tenant = conn.tenant;
@@ -1201,36 +1248,45 @@ module tb_ct_track;
     return scan_op($urandom_range(TableRows - 1, 0));
   endfunction
 
+  // A timeout or limit change under traffic, judged with the value of the op's CT0 cycle
+  task automatic change_register();
+    if (chance(50) != 0) begin
+      regs_timeout[$urandom_range(States - 1, 0)] = TimeoutWidth'($urandom_range(timeout_max, 0));
+    end else begin
+      regs_limit[random_tenant()] = LimitWidth'($urandom_range(16, 0));
+    end
+    register_changes++;
+  endtask
+
   task automatic drive_op();
     pac_ct_op_t op;
-    bit is_key;
+    bit is_key, take;
     is_key = 1'b0;
+    take = 1'b0;
     if (requests.size() != 0) begin
       if (requests[0].gap != 0) begin
         requests[0].gap = requests[0].gap - 1;
-        present_idle();
-      end else if (requests[0].op.kind == OpKey && !result_room()) begin
-        present_idle();
-      end else begin
+      end else if (requests[0].op.kind != OpKey || result_room()) begin
         advance_tick(requests[0].advance);
         epochs ^= requests[0].toggle;
         op = requests[0].op;
         void'(requests.pop_front());
-        present(op);
-        is_key = op.kind == OpKey;
+        take = 1'b1;
       end
     end else if (random_mode && chance(op_percent) != 0) begin
       op = random_op();
-      if (op.kind == OpKey && !result_room()) begin
-        present_idle();
-      end else begin
+      if (op.kind != OpKey || result_room()) begin
         // Random advances stay within a budget, so that no age of a random phase wraps
         if (chance(advance_percent) != 0 && tick_spent + advance_max <= TickBudget)
           advance_tick($urandom_range(advance_max, 1));
         if ($urandom_range(999, 0) < toggle_permille) epochs[random_tenant()] ^= 1'b1;
-        present(op);
-        is_key = op.kind == OpKey;
+        if ($urandom_range(999, 0) < register_permille) change_register();
+        take = 1'b1;
       end
+    end
+    if (take) begin
+      present(op);
+      is_key = op.kind == OpKey;
     end else begin
       present_idle();
     end
@@ -1272,6 +1328,10 @@ module tb_ct_track;
       check_state();
       drive_result_port();
       check_commit();
+      if (table_check_due) check_table();
+      table_check_due = 1'b0;
+      if (clear_due) queue_deletes();
+      clear_due = 1'b0;
       drive_op();
       take_snapshot();
       apply_commit();
@@ -1312,7 +1372,8 @@ module tb_ct_track;
                              requests.size(), expected.size(), expected_results.size()));
     end
     wait_cycles(StashLag + 2);
-    check_table();
+    table_check_due = 1'b1;
+    wait_cycles(1);
   endtask
 
   task automatic set_timeouts(int unsigned value);
@@ -1323,10 +1384,9 @@ module tb_ct_track;
     for (int tenant = 0; tenant < Tenants; tenant++) regs_limit[tenant] = value;
   endtask
 
-  // Removes every connection by DELETE
-  task automatic clear_all();
+  // DELETE ops for every connection of the model
+  task automatic queue_deletes();
     pac_ct_op_t op;
-    drain();
     for (int way = 0; way < Ways; way++) begin
       for (int row = 0; row < TableRows; row++) begin
         for (int slot = 0; slot < SlotsPerRow; slot++) begin
@@ -1334,8 +1394,6 @@ module tb_ct_track;
             op = '0;
             op.kind = OpDelete;
             op.ckey = model_rows[way][row][slot].ckey;
-            op.row[0] = row_of(op.ckey, 0);
-            op.row[1] = row_of(op.ckey, 1);
             send(op);
           end
         end
@@ -1346,14 +1404,19 @@ module tb_ct_track;
         op = '0;
         op.kind = OpDelete;
         op.ckey = model_stash[index].entry.ckey;
-        op.row[0] = row_of(op.ckey, 0);
-        op.row[1] = row_of(op.ckey, 1);
         send(op);
       end
     end
+  endtask
+
+  // Removes every connection by DELETE
+  task automatic clear_all();
+    drain();
+    clear_due = 1'b1;
+    wait_cycles(1);
     drain();
     for (int tenant = 0; tenant < Tenants; tenant++) begin
-      if (count_of(tenant) != 0) report_error($sformatf("tenant %0d not cleared", tenant));
+      if (model_count[tenant] != 0) report_error($sformatf("tenant %0d not cleared", tenant));
     end
     tick_spent = 0;
   endtask
@@ -1376,7 +1439,7 @@ module tb_ct_track;
       for (int class_code = 0; class_code < 6; class_code++) begin
         for (int reply = 0; reply < 2; reply++) begin
           tcp_class = pac_ct_class_e'(class_code);
-          conn = conn_at(tenant_set[(state + class_code) % 4], ProtocolTcp, -1, -1);
+          conn = new_conn(tenant_set[(state + class_code) % 4], ProtocolTcp, -1, -1);
           send(mailbox_op(OpInsert, conn, 0, pac_ct_state_e'(state)));
           send(key_op(conn, reply, flags_of(tcp_class), $urandom_range(1, 0)), 0,
                $urandom_range(1, 0));
@@ -1389,7 +1452,7 @@ module tb_ct_track;
 
     // Opening packets, other protocols and keys without a connection
     for (int round = 0; round < 8; round++) begin
-      conn = conn_at(tenant_set[round % 4], ProtocolTcp, -1, -1);
+      conn = new_conn(tenant_set[round % 4], ProtocolTcp, -1, -1);
       send(key_op(conn, round % 2, flags_of(ClassAck), 1'b0));
       send(key_op(conn, round % 2, flags_of(ClassSynAck), 1'b1));
       send(key_op(conn, round % 2, flags_of(ClassFin), 1'b1));
@@ -1398,7 +1461,7 @@ module tb_ct_track;
       send(key_op(conn, 1 - round % 2, flags_of(ClassSynAck), 1'b1));
       send(key_op(conn, round % 2, flags_of(ClassAck), 1'b1));
       send(mailbox_op(OpDelete, conn, 0, StateNone));
-      conn = conn_at(tenant_set[round % 4], (round < 4) ? ProtocolUdp : ProtocolIcmp, -1, -1);
+      conn = new_conn(tenant_set[round % 4], (round < 4) ? ProtocolUdp : ProtocolIcmp, -1, -1);
       send(key_op(conn, 0, 8'($urandom()), 1'b0));
       send(key_op(conn, round % 2, 8'($urandom()), 1'b1));
       send(key_op(conn, round % 2, 8'($urandom()), 1'b1), 0, 1);
@@ -1420,7 +1483,7 @@ module tb_ct_track;
     conn_t conn;
     for (int gap = 0; gap < 3; gap++) begin
       for (int round = 0; round < 4; round++) begin
-        conn = conn_at(tenant_set[round], ProtocolTcp, -1, -1);
+        conn = new_conn(tenant_set[round], ProtocolTcp, -1, -1);
         send(key_op(conn, 0, flags_of(ClassSyn), 1'b1), gap);
         send(key_op(conn, 0, flags_of(ClassSyn), 1'b1), gap, round % 2);
         send(key_op(conn, 1, flags_of(ClassSynAck), 1'b0), gap);
@@ -1455,18 +1518,18 @@ module tb_ct_track;
     for (int round = 0; round < 4; round++) begin
       tenant = tenant_set[round];
       prior = key_status_seen;
-      conn = conn_at(tenant, ProtocolTcp, -1, -1);
+      conn = new_conn(tenant, ProtocolTcp, -1, -1);
       send(key_op(conn, round % 2, flags_of(ClassSyn), 1'b1));
       send(key_op(conn, round % 2, flags_of(ClassSyn), 1'b1));
       drain();
       expect_status("two SYNs", prior, StatusNew, 1);
       expect_status("two SYNs", prior, StatusHit, 1);
 
-      regs_limit[tenant] = LimitWidth'(count_of(tenant) + 1);
+      regs_limit[tenant] = LimitWidth'(model_count[tenant] + 1);
       wait_cycles(3);
       prior = key_status_seen;
-      conn = conn_at(tenant, ProtocolTcp, -1, -1);
-      other = conn_at(tenant, (round < 2) ? ProtocolTcp : ProtocolUdp, -1, -1);
+      conn = new_conn(tenant, ProtocolTcp, -1, -1);
+      other = new_conn(tenant, (round < 2) ? ProtocolTcp : ProtocolUdp, -1, -1);
       send(key_op(conn, 0, flags_of(ClassSyn), 1'b1));
       send(key_op(conn, 0, flags_of(ClassSyn), 1'b1));
       send(key_op(other, 0, flags_of(ClassSyn), 1'b1));
@@ -1477,11 +1540,11 @@ module tb_ct_track;
       expect_status("SYNs at the limit", prior, StatusLimit, 1);
 
       // Two new connections one cycle apart, one below the limit
-      regs_limit[tenant] = LimitWidth'(count_of(tenant) + 1);
+      regs_limit[tenant] = LimitWidth'(model_count[tenant] + 1);
       wait_cycles(3);
       prior = key_status_seen;
-      conn = conn_at(tenant, ProtocolTcp, -1, -1);
-      other = conn_at(tenant, ProtocolUdp, -1, -1);
+      conn = new_conn(tenant, ProtocolTcp, -1, -1);
+      other = new_conn(tenant, ProtocolUdp, -1, -1);
       send(key_op(conn, 0, flags_of(ClassSyn), 1'b1));
       send(key_op(other, 0, flags_of(ClassNone), 1'b1));
       send(mailbox_op(OpInsert, other, 0, StateUnreplied));
@@ -1498,7 +1561,7 @@ module tb_ct_track;
   task automatic fill_rows(logic [TenantWidth-1:0] tenant, int row0, int row1,
                            logic [ProtocolWidth-1:0] protocol, output conn_t filled[8]);
     for (int count = 0; count < 8; count++) begin
-      filled[count] = conn_at(tenant, protocol, row0, row1);
+      filled[count] = new_conn(tenant, protocol, row0, row1);
       send(key_op(filled[count], 0, flags_of(ClassSyn), 1'b1));
     end
     drain();
@@ -1520,9 +1583,9 @@ module tb_ct_track;
       fill_rows(other, row0, row1, (round % 2) ? ProtocolUdp : ProtocolTcp, filled);
 
       prior = key_status_seen;
-      first = conn_at(tenant, ProtocolTcp, row0, row1);
-      second = conn_at(tenant, ProtocolUdp, row0, row1);
-      third = conn_at(tenant, ProtocolTcp, row0, row1);
+      first = new_conn(tenant, ProtocolTcp, row0, row1);
+      second = new_conn(tenant, ProtocolUdp, row0, row1);
+      third = new_conn(tenant, ProtocolTcp, row0, row1);
       send(key_op(first, 0, flags_of(ClassSyn), 1'b1));
       send(key_op(second, 1, flags_of(ClassAck), 1'b1));
       send(key_op(third, 0, flags_of(ClassSyn), 1'b1));
@@ -1531,7 +1594,7 @@ module tb_ct_track;
       drain();
       expect_status("creates with full rows", prior, StatusNew, 2);
       expect_status("creates with full rows", prior, StatusFull, 1);
-      if (charge_of(tenant) != 2) report_error("two stash entries not charged");
+      if (model_charge[tenant] != 2) report_error("two stash entries not charged");
 
       // Swap with a live victim, its packet and E's packet in the cycles after
       index = stash_index_of(ckey_of(first));
@@ -1581,7 +1644,7 @@ module tb_ct_track;
 
       // Stale: an empty entry and an entry holding another key, then an aged entry
       fill_rows(filler, row0, row1, ProtocolTcp, filled);
-      entry_conn = conn_at(tenant, ProtocolUdp, row0, row1);
+      entry_conn = new_conn(tenant, ProtocolUdp, row0, row1);
       send(key_op(entry_conn, 0, 8'h00, 1'b1));
       drain();
       index = stash_index_of(ckey_of(entry_conn));
@@ -1595,10 +1658,10 @@ module tb_ct_track;
 
       // Dead victim: an aged UDP connection in a full row
       fill_rows(filler, row0, row1, ProtocolTcp, filled);
-      udp = conn_at(filler, ProtocolUdp, row0, row1);
+      udp = new_conn(filler, ProtocolUdp, row0, row1);
       send(mailbox_op(OpDelete, filled[round], 0, StateNone));
       send(mailbox_op(OpInsert, udp, 1, StateUnreplied));
-      entry_conn = conn_at(tenant, ProtocolTcp, row0, row1);
+      entry_conn = new_conn(tenant, ProtocolTcp, row0, row1);
       send(key_op(entry_conn, 1, flags_of(ClassSyn), 1'b1));
       drain();
       index = stash_index_of(ckey_of(entry_conn));
@@ -1610,7 +1673,7 @@ module tb_ct_track;
 
       // Dead by flush, the epoch toggled as the move issues
       fill_rows(filler, row0, row1, ProtocolTcp, filled);
-      entry_conn = conn_at(tenant, ProtocolTcp, row0, row1);
+      entry_conn = new_conn(tenant, ProtocolTcp, row0, row1);
       send(key_op(entry_conn, 0, flags_of(ClassSyn), 1'b1));
       drain();
       index = stash_index_of(ckey_of(entry_conn));
@@ -1636,7 +1699,7 @@ module tb_ct_track;
       wait_cycles(3);
       row = (round < 2) ? round : $urandom_range(key_rows - 1, 0);
       for (int count = 0; count < 11; count++) begin
-        conn = conn_at(tenant_set[count % 4], (count % 3 == 0) ? ProtocolUdp : ProtocolTcp, row,
+        conn = new_conn(tenant_set[count % 4], (count % 3 == 0) ? ProtocolUdp : ProtocolTcp, row,
                        row);
         send(key_op(conn, 0, flags_of(ClassSyn), 1'b1));
         if (count % 4 == 1) send(key_op(conn, 1, flags_of(ClassSynAck), 1'b0));
@@ -1667,7 +1730,7 @@ module tb_ct_track;
       regs_timeout[StateUnreplied] = TimeoutWidth'(2);
       regs_timeout[StateSynSent] = TimeoutWidth'(2);
       wait_cycles(3);
-      conn = conn_at(tenant_set[round], (round % 2) ? ProtocolUdp : ProtocolTcp, -1, -1);
+      conn = new_conn(tenant_set[round], (round % 2) ? ProtocolUdp : ProtocolTcp, -1, -1);
       send(key_op(conn, 0, flags_of(ClassSyn), 1'b1));
       send(key_op(conn, 0, flags_of(ClassSyn), 1'b0), 0, 3);
       send(key_op(conn, 1, flags_of(ClassSyn), 1'b1));
@@ -1675,7 +1738,7 @@ module tb_ct_track;
       send(key_op(conn, 0, flags_of(ClassSyn), 1'b1));
       send(key_op(conn, 1, flags_of(ClassSynAck), 1'b1));
       drain();
-      count_before = count_of(int'(conn.tenant));
+      count_before = model_count[conn.tenant];
       regs_timeout[StateUnreplied] = TimeoutWidth'(30000);
       regs_timeout[StateSynSent] = TimeoutWidth'(30000);
       regs_timeout[StateSynRecv] = TimeoutWidth'(30000);
@@ -1686,14 +1749,14 @@ module tb_ct_track;
       send(mailbox_op(OpLookup, conn, 1, StateNone));
       drain();
       if (mailbox_seen[0][StatusHit] - hits != 2) report_error("lookups after the raise missed");
-      if (count_of(int'(conn.tenant)) != count_before) report_error("count moved after the raise");
+      if (model_count[conn.tenant] != count_before) report_error("count moved after the raise");
       clear_all();
 
       // The same in the stash, where the entry keeps its charge
       set_timeouts(2);
       wait_cycles(3);
       fill_rows(tenant_set[(round + 1) % 4], round, round + 1, ProtocolTcp, filled);
-      conn = conn_at(tenant_set[round], ProtocolUdp, round, round + 1);
+      conn = new_conn(tenant_set[round], ProtocolUdp, round, round + 1);
       send(key_op(conn, 0, 8'h00, 1'b1));
       send(key_op(conn, 1, 8'h00, 1'b1), 0, 3);
       send(key_op(conn, 0, 8'h00, 1'b1), 0, 3, Tenants'(1) << tenant_set[(round + 1) % 4]);
@@ -1723,7 +1786,7 @@ module tb_ct_track;
       regs_timeout[state] = (round < States) ? TimeoutWidth'($urandom_range(6, 0)) :
           TimeoutWidth'(32767 - $urandom_range(3, 0));
       wait_cycles(3);
-      conn = conn_at(tenant_set[round % 4], (state >= StateUnreplied) ? ProtocolUdp : ProtocolTcp,
+      conn = new_conn(tenant_set[round % 4], (state >= StateUnreplied) ? ProtocolUdp : ProtocolTcp,
                      -1, -1);
       hits = mailbox_seen[0][StatusHit];
       misses = mailbox_seen[0][StatusMiss];
@@ -1735,8 +1798,8 @@ module tb_ct_track;
       send(mailbox_op(OpInsert, conn, 0, state));
       send(mailbox_op(OpLookup, conn, 1, StateNone), 0, 40000);
       send(mailbox_op(OpLookup, conn, 1, StateNone), 0, 9000);
-      send(scan_op(int'(row_of(ckey_of(conn), 0))));
-      send(scan_op(int'(row_of(ckey_of(conn), 1))));
+      send(scan_op(int'(row_of(ckey_of(conn), 0, key_rows))));
+      send(scan_op(int'(row_of(ckey_of(conn), 1, key_rows))));
       send(mailbox_op(OpDelete, conn, 1, StateNone));
       drain();
       if (mailbox_seen[0][StatusHit] - hits != 1 || mailbox_seen[0][StatusMiss] - misses != 4) begin
@@ -1760,7 +1823,7 @@ module tb_ct_track;
       row0 = $urandom_range(key_rows - 1, 0);
       row1 = $urandom_range(key_rows - 1, 0);
       fill_rows(tenant_set[round % 4], row0, row1, ProtocolTcp, filled);
-      entry_conn = conn_at(tenant_set[(round + 1) % 4], ProtocolTcp, row0, row1);
+      entry_conn = new_conn(tenant_set[(round + 1) % 4], ProtocolTcp, row0, row1);
       send(key_op(entry_conn, 0, flags_of(ClassSyn), 1'b1));
       drain();
       index = stash_index_of(ckey_of(entry_conn));
@@ -1796,8 +1859,8 @@ module tb_ct_track;
         regs_timeout[StateSynSent] = TimeoutWidth'(4);
         regs_timeout[StateUnreplied] = TimeoutWidth'(4);
         wait_cycles(3);
-        conn = conn_at(tenant_set[round], (round % 2) ? ProtocolUdp : ProtocolTcp, -1, -1);
-        row = int'(row_of(ckey_of(conn), 0));
+        conn = new_conn(tenant_set[round], (round % 2) ? ProtocolUdp : ProtocolTcp, -1, -1);
+        row = int'(row_of(ckey_of(conn), 0, key_rows));
         send(key_op(conn, 0, flags_of(ClassSyn), 1'b1));
         send(key_op(conn, 0, flags_of(ClassSyn), 1'b1), gap, 4);
         send(scan_op(row), gap, 1);
@@ -1805,7 +1868,7 @@ module tb_ct_track;
         send(key_op(conn, 0, flags_of(ClassSyn), 1'b1), gap);
         send(key_op(conn, 1, flags_of(ClassSyn), 1'b1), gap, 5);
         send(scan_op(row), gap);
-        send(scan_op(int'(row_of(ckey_of(conn), 1))), gap, 5);
+        send(scan_op(int'(row_of(ckey_of(conn), 1, key_rows))), gap, 5);
         send(key_op(conn, 1, flags_of(ClassSyn), 1'b1), gap);
         send(mailbox_op(OpDelete, conn, 0, StateNone), gap);
         drain();
@@ -1827,9 +1890,9 @@ module tb_ct_track;
       row0 = $urandom_range(key_rows - 1, 0);
       row1 = $urandom_range(key_rows - 1, 0);
       fill_rows(tenant_set[(gap + 1) % 4], row0, row1, ProtocolUdp, filled);
-      first = conn_at(tenant, ProtocolTcp, row0, row1);
-      second = conn_at(tenant, ProtocolUdp, row0, row1);
-      third = conn_at(tenant, ProtocolTcp, row0, row1);
+      first = new_conn(tenant, ProtocolTcp, row0, row1);
+      second = new_conn(tenant, ProtocolUdp, row0, row1);
+      third = new_conn(tenant, ProtocolTcp, row0, row1);
       full_before = key_status_seen[StatusFull];
       send(key_op(first, 0, flags_of(ClassSyn), 1'b1));
       drain();
@@ -1856,7 +1919,7 @@ module tb_ct_track;
     for (int round = 0; round < 8; round++) begin
       regs_timeout[StateSynSent] = TimeoutWidth'(2);
       wait_cycles(3);
-      conn = conn_at(tenant_set[round % 4], ProtocolTcp, -1, -1);
+      conn = new_conn(tenant_set[round % 4], ProtocolTcp, -1, -1);
       send(key_op(conn, round % 2, flags_of(ClassSyn), 1'b1));
       send(mailbox_op(OpDelete, conn, 1 - round % 2, StateNone));
       send(mailbox_op(OpDelete, conn, 0, StateNone));
@@ -1941,10 +2004,11 @@ module tb_ct_track;
     // Row span by phase, timeout range by groups of three phases
     for (int state = 0; state < States; state++) begin
       case ((phase / 3) % 3)
-        0: regs_timeout[state] = TimeoutWidth'($urandom_range(8, 0));
-        1: regs_timeout[state] = TimeoutWidth'($urandom_range(300, 10));
-        default: regs_timeout[state] = TimeoutWidth'($urandom_range(3000, 100));
+        0: timeout_max = 8;
+        1: timeout_max = 300;
+        default: timeout_max = 3000;
       endcase
+      regs_timeout[state] = TimeoutWidth'($urandom_range(timeout_max, timeout_max / 30));
     end
     for (int tenant = 0; tenant < Tenants; tenant++) begin
       regs_limit[tenant] = (phase % 4 == 1) ? LimitWidth'($urandom_range(12, 0)) :
@@ -1964,6 +2028,7 @@ module tb_ct_track;
     advance_percent = $urandom_range(40, 5);
     advance_max = (phase % 3 == 0) ? 1 : 3;
     toggle_permille = $urandom_range(8, 0);
+    register_permille = (phase % 2 == 1) ? 20 : 0;
 
     started = ops_presented;
     reset_at = $urandom_range(PhaseOps - 100, 100);
@@ -1977,6 +2042,7 @@ module tb_ct_track;
       end
     end
     random_mode = 1'b0;
+    register_permille = 0;
     ready_percent = 100;
     stall_percent = 0;
     drain();
@@ -2047,8 +2113,9 @@ module tb_ct_track;
              cause_seen[0], cause_seen[1], cause_seen[2], scan_removals, scan_multi_tenant);
     $display("tb_ct_track: stash creates %0d, full at cap %0d, stash reuses %0d, unwritten hits %0d",
              stash_creates, stash_full_at_cap, reuse_in_stash, no_write_hits);
-    $display("tb_ct_track: row writes %0d, stash writes %0d, back-to-back %0d, full queue cycles %0d, stalled %0d, resets %0d",
-             row_writes, stash_writes, back_to_back, full_queue_cycles, stalled_results, resets);
+    $display("tb_ct_track: row writes %0d, stash writes %0d, back-to-back %0d, full queue cycles %0d, stalled %0d, resets %0d, register changes %0d",
+             row_writes, stash_writes, back_to_back, full_queue_cycles, stalled_results, resets,
+             register_changes);
 
     // Coverage floor of the run
     for (int kind = 0; kind < 7; kind++) begin
