@@ -290,6 +290,7 @@ Notes:
 - A mailbox command is canonicalized by its own comparator at its handshake and enters CI1 in the next cycle, ahead of the slice head. A steady key stream would otherwise hold it off for as long as it lasts, and with one shared comparator the select would sit in front of it. Only one command is ever pending, so the op register is always free when it reaches CI3.
 - The secret keys are read at CI1 straight from the register block. They change only while the tracker is disabled and holds no connection.
 - In the hash, 16 key bits per group gives 7 groups in V4 and 19 in V6, which leaves the two XOR trees of V6 near equal depth. The last 21 bits of each secret key are never read. Each instance holds ``32 * CkeyWidth`` AND terms and the same number of XOR inputs (3,456 in V4, 9,600 in V6). The cuckoo engine has two more instances.
+- Synthesized alone at the slow corner with the unit constraints, ``pac_ct_ingress`` with its two hashes is 12,878 cells (2,416 registers) in V4 at 8192 rows per way and 30,745 cells (5,550 registers) in V6 at 4096. One ``pac_ct_hash`` is 6,288 cells in V4 and 17,135 in V6. By the synthesis estimate all of them meet 450 MHz, and the V6 ingress also meets a period of 1900 ps. Its longest path runs from the slice head through the endpoint compare and the lo and hi select into CI1.
 
 The ingress checker rebuilds every key's op from ``key_tdata`` at its handshake with its own canonical-key and class code and keeps it in a shadow queue. Each op must reach CI3 and the scheduler in that order and with those fields, and its rows must equal a bit-serial Toeplitz hash of its key under the secret of its CI1 cycle. It also checks ``key_tready`` low in reset, no key taken while disabled or clearing, the hold rule on all four handshakes, the queue against overflow and underflow, the admission room, one op entering CI1 per cycle, the four-cycle idle latency, and every mailbox op against its command. The hash checker compares every output with the bit-serial hash of the input two cycles before.
 
@@ -303,6 +304,7 @@ Notes:
 - The register block gives no strobe for a write of ``TICK_CYCLES``, so we see a write as a change of ``regs_tick_cycles``. The prescaler restarts at 0 in the cycle after the change, and the tick does not step in the change cycle. A write of the value already held does not restart the prescaler, which departs from the specification. The fix is a one-cycle write strobe from the register block.
 - A ``SCAN`` is requested in every cycle in which the tracker is enabled, the clear is done and at least ``SCAN_GAP`` cycles have passed since the last ``SCAN`` issued. The request is withdrawn if ``ENABLE`` falls or ``SCAN_GAP`` is raised while it waits, so no ``SCAN`` ever issues closer than the gap in force. The row advances only when a ``SCAN`` issues, so a pass resumes where it stopped.
 - ``aging_regs_pass_done``, ``aging_regs_event_sent`` and ``aging_regs_event_dropped`` are registered, one cycle after the commit or port transfer they count.
+- Synthesized alone in the same way, ``pac_ct_aging`` is 28,308 cells (5,674 registers) in V4 and 76,835 cells (14,889 registers) in V6, nearly all of it the 48 event entries and their selects. It meets 450 MHz by the synthesis estimate, and 1900 ps in V6. Its longest path runs from the event valid mask through the lane select into the staging entries.
 
 A flush is done when a pass that began after it has committed its last row. Scans commit seven cycles after issue, so with a short ``SCAN_GAP`` the last row of one pass can still be in flight when row 0 of the next issues. A flag marks that last row from its issue to its commit, and each tenant's flush goes through these states:
 
