@@ -530,7 +530,8 @@ The planted faults, their table and the rules of ``make mutants`` are given in
 against top-level tests, with the row's test changed in a copy of the table, and these tests kill
 them in both variants:
 
-- ``top_chain_last_row_v4_s171`` and ``_v6_s172`` kill M38. Every index entry of the tenant points
+- ``top_chain_last_row_v4_s171`` and ``_v6_s172`` kill M38, and so does
+  ``top_reduced_chain_last_row_v4_s175`` at 512 rows. Every index entry of the tenant points
   at a chain of one to four rows that ends on row ``BUCKET_ROWS - 1``, so every ``INDEX_WRITE`` has
   ``pointer + length = BUCKET_ROWS``. Each probe key walks its whole chain and is decided by the last
   row and the spill, and the ``PASS`` counter must equal the passes of the walks. Under M38 every key

@@ -178,9 +178,9 @@
 
   // SPILL CHOICE AMONG FOUR ENTRIES
   // Four spill rules of tenant 0, each tied to one key field, so a key picks any subset of them. Two
-  // pairs share a priority and the lower index wins. Bucket rules of four priorities, one per index
-  // entry, sit between them. The four rules are placed in spill entries 60 to 63, then in reverse order
-  // there, then one per quarter of the table, and the other entries hold rules that never match.
+  // pairs share a priority and the lower index wins. Index entries 1 to 4 each hold one bucket rule,
+  // above, between or below them, and entry 5 a rule that never matches. The four rules are placed in
+  // spill entries 60 to 63, then in reverse order there, then one per quarter of the table.
   function automatic void spill_choice_rules(ref tb_rule_t spill[4], ref tb_rule_t bucket[$]);
     int bucket_priority[4] = '{3000, 2500, 2000, 5};
     int bucket_index[4] = '{60, 25, 33, 70};
