@@ -94,6 +94,8 @@ task automatic test_registers();
     foreach (rw[i]) begin
       logic [31:0] value;
       value = next_random();
+      // reserved bits of LIMIT only in the last round, which is the one that tests them
+      if (rw[i] >= RegLimit && rw[i] < RegLimit + 64) value = round < 2 ? random_below(u_board.model.capacity + 2) : value;
       if (round == 2) begin
         // legal field values with reserved bits set
         case (rw[i])
