@@ -1336,7 +1336,7 @@ package pac_ct_tb_pkg;
         default: ;
       endcase
       if (addr >= RegTimeout && addr < RegTimeout + 4 * StateCount && data[31:15] != 0) return RespSlverr;
-      if (addr >= RegLimit && addr < RegLimit + 4 * TenantCount && data[16:0] > capacity) return RespSlverr;
+      if (addr >= RegLimit && addr < RegLimit + 4 * TenantCount && data[19:0] > capacity) return RespSlverr;
       if ((addr >= RegHashKey0 && addr < RegHashKey0 + 4 * HashWords) ||
           (addr >= RegHashKey1 && addr < RegHashKey1 + 4 * HashWords))
         if (enable || clear_busy || mbox_pending || any_count()) return RespSlverr;
@@ -1380,7 +1380,7 @@ package pac_ct_tb_pkg;
       if (addr >= RegLimit && addr < RegLimit + 4 * TenantCount) begin
         limit_prev[(addr-RegLimit)/4] = limit[(addr-RegLimit)/4];
         limit_change[(addr-RegLimit)/4] = edge_number;
-        limit[(addr-RegLimit)/4] = int'(data[16:0]);
+        limit[(addr-RegLimit)/4] = int'(data[19:0]);
       end
       if (addr >= RegMboxSrcAddr && addr < RegMboxSrcAddr + 4 * AddrWords) mbox_src[(addr-RegMboxSrcAddr)/4] = data;
       if (addr >= RegMboxDstAddr && addr < RegMboxDstAddr + 4 * AddrWords) mbox_dst[(addr-RegMboxDstAddr)/4] = data;
@@ -1423,7 +1423,7 @@ package pac_ct_tb_pkg;
           else if (addr >= RegHashKey0 && addr < RegHashKey0 + 4 * HashWords) value = hash_key[0][(addr-RegHashKey0)/4];
           else if (addr >= RegHashKey1 && addr < RegHashKey1 + 4 * HashWords) value = hash_key[1][(addr-RegHashKey1)/4];
           else if (addr >= RegLimit && addr < RegLimit + 4 * TenantCount) value = limit[(addr-RegLimit)/4];
-          else if (addr >= RegCount && addr < RegCount + 4 * TenantCount) mask = 32'hFFFE_0000;
+          else if (addr >= RegCount && addr < RegCount + 4 * TenantCount) mask = 32'hFFF0_0000;
           else if (addr >= RegMboxSrcAddr && addr < RegMboxSrcAddr + 4 * AddrWords) value = mbox_src[(addr-RegMboxSrcAddr)/4];
           else if (addr >= RegMboxDstAddr && addr < RegMboxDstAddr + 4 * AddrWords) value = mbox_dst[(addr-RegMboxDstAddr)/4];
           else if (addr >= RegResults && addr < RegResults + 'h40 * StatusKinds)

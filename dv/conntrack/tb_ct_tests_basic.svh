@@ -105,7 +105,7 @@ task automatic test_registers();
           RegMaxWalk: value = {24'hFFFFFF, 8'(1 + random_below(255))};
           default: ;
         endcase
-        if (rw[i] >= RegLimit && rw[i] < RegLimit + 64) value = {15'h7FFF, 17'(random_below(u_board.model.capacity + 1))};
+        if (rw[i] >= RegLimit && rw[i] < RegLimit + 64) value = {12'hFFF, 20'(random_below(u_board.model.capacity + 1))};
         if (rw[i] >= RegTimeout && rw[i] < RegTimeout + 40) value = random_below(32768);
       end
       reg_write(rw[i], value);
