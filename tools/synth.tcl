@@ -1,9 +1,10 @@
-# Synthesis of pac_top at the slow ASAP7 corner, with the bucket, index and
-# key-buffer arrays mapped to the platform's fakeram and fakeregfile macros.
-# Arguments: file list, output folder, then NAME=VALUE top parameters.
+# Synthesis of a top at the slow ASAP7 corner, with its arrays mapped to the
+# platform's fakeram and fakeregfile macros.
+# Arguments: file list, output folder, top, then NAME=VALUE top parameters.
 set file_list [lindex $argv 0]
 set out [lindex $argv 1]
-set parameters [lrange $argv 2 end]
+set top [lindex $argv 2]
+set parameters [lrange $argv 3 end]
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 file mkdir $out
 
@@ -51,7 +52,7 @@ set parameter_options {}
 foreach pair $parameters {
   lappend parameter_options -parameter $pair
 }
-read_rtl -top pac_top {*}$defines {*}$parameter_options {*}$sources
+read_rtl -top $top {*}$defines {*}$parameter_options {*}$sources
 read_sdc syn/pac_top.sdc
 
 # BUILD AND REPORTS
@@ -61,6 +62,6 @@ read_sdc syn/pac_top.sdc
 # wires by fan-out and unbuffered wide nets, before any repair, so they are
 # not written.
 synthesize
-write_netlist $out/pac_top.v
+write_netlist $out/$top.v
 report_cell_usage > $out/cells.txt
 report_estimate -path_count 4 > $out/estimate.txt

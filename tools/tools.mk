@@ -62,9 +62,9 @@ tools-versions:
 	@$(SLANG) --version
 
 # SYNTHESIS
-# $(call synth_run,FILE_LIST,OUTPUT_DIR)
+# $(call synth_run,FILE_LIST,OUTPUT_DIR,TOP)
 SYNTH_COMMAND := gatesyn
-synth_run = SYNTH_THREADS=$${SYNTH_THREADS:-$$(nproc)} TMPDIR=/tmp $(SYNTH_COMMAND) tools/synth.tcl $(1) $(2) > $(2).log 2>&1 || { tail -20 $(2).log; exit 1; }
+synth_run = SYNTH_THREADS=$${SYNTH_THREADS:-$$(nproc)} TMPDIR=/tmp $(SYNTH_COMMAND) tools/synth.tcl $(1) $(2) $(3) > $(2).log 2>&1 || { tail -20 $(2).log; exit 1; }
 synth_summary = grep -h 'FLOW-040' $(1).log && awk -f tools/worst_paths.awk $(1)/estimate.txt | sort -k2 -n > $(1)/worst_by_unit.txt && cat $(1)/worst_by_unit.txt
 
 # LAYOUT
