@@ -68,10 +68,13 @@ $(CT_ELAB_TARGETS): elab-ct-%: rtl/conntrack/pac_ct_%.f $(MACRO_LIST)
 	$(call elab_run,$(CT_TOP),$<,$(macro_sources),$(MACRO_MODULES),$(BUILD_DIR)/elab/ct_$*_)
 
 # SYNTHESIS, FULL SIZE, SLOW CORNER
-synth: rtl/pac_v4.f syn/pac_top.sdc
+# The tracker is synthesized after the engine, from the same script and SDC.
+synth: rtl/pac_v4.f rtl/conntrack/pac_ct_v4.f syn/pac_top.sdc
 	@mkdir -p $(BUILD_DIR)/synth
-	$(call synth_run,rtl/pac_v4.f,$(BUILD_DIR)/synth/v4)
+	$(call synth_run,rtl/pac_v4.f,$(BUILD_DIR)/synth/v4,$(TOP))
 	@$(call synth_summary,$(BUILD_DIR)/synth/v4)
+	$(call synth_run,rtl/conntrack/pac_ct_v4.f,$(BUILD_DIR)/synth/ct_v4,$(CT_TOP))
+	@$(call synth_summary,$(BUILD_DIR)/synth/ct_v4)
 
 # LAYOUT, REDUCED SIZES, WC AND BC CORNERS
 # Each unit is synthesized, placed and routed by OpenROAD-flow-scripts from
