@@ -1338,6 +1338,11 @@ module tb_ct_track;
     end
   end
 
+  // The port stays quiet at every edge in reset, the first one included
+  always @(posedge clk) begin
+    if (!rst_n && result_tvalid) report_error("result_tvalid high at a clock edge in reset");
+  end
+
   // WATCHDOG
   always @(posedge clk) begin
     if (cycle > WatchdogCycles) $fatal(1, "TEST FAILED tb_ct_track: watchdog after %0d cycles", cycle);
