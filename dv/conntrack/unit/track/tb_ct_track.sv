@@ -128,9 +128,9 @@ module tb_ct_track;
 
   typedef struct packed {
     pac_ct_op_t  op;
-    logic [31:0] gap;  // idle cycles prior the op
-    logic [31:0] advance;  // tick advance prior the op
-    logic [Tenants-1:0] toggle;  // epochs toggled prior the op
+    logic [31:0] gap;  // idle cycles ahead of the op
+    logic [31:0] advance;  // tick advance ahead of the op
+    logic [Tenants-1:0] toggle;  // epochs toggled ahead of the op
   } request_t;
 
   typedef struct packed {
