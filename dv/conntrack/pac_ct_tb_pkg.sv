@@ -542,6 +542,7 @@ package pac_ct_tb_pkg;
     longint     status_count[StatusKinds][TenantCount];
     longint     events_seen;
     longint     events_by_cause[3];
+    longint     last_arrival_by_cause[3];
     longint     removals_seen;
     longint     deletes_done;
     longint     mismatches;
@@ -604,7 +605,10 @@ package pac_ct_tb_pkg;
       parked.delete();
       pending_insert.delete();
       events_seen = 0;
-      for (int c = 0; c < 3; c++) events_by_cause[c] = 0;
+      for (int c = 0; c < 3; c++) begin
+        events_by_cause[c] = 0;
+        last_arrival_by_cause[c] = -1;
+      end
       removals_seen = 0;
       deletes_done = 0;
       removal_latency_max = 0;
@@ -1014,6 +1018,8 @@ package pac_ct_tb_pkg;
       dead_tick = e.stamp_hi + high + 1;
       dead_edge = edge_of_tick(dead_tick);
       if (dead_edge < 0) return;
+      // a lowered timeout kills from the cycle after its write, not from the tick it names
+      if (dead_edge <= timeout_change[e.state] + 1) dead_edge = timeout_change[e.state] + 1;
       if (arrival - dead_edge > removal_latency_max) removal_latency_max = arrival - dead_edge;
       removal_latency_count++;
     endfunction
@@ -1027,7 +1033,10 @@ package pac_ct_tb_pkg;
       what = $sformatf("event at edge %0d: %s", arrival, event_text(ev));
       if (!retry) begin
         events_seen++;
-        if (ev.cause < 3) events_by_cause[ev.cause]++;
+        if (ev.cause < 3) begin
+          events_by_cause[ev.cause]++;
+          last_arrival_by_cause[ev.cause] = arrival;
+        end
         ct_check(ev.upper == 0 && ev.cause < 3, $sformatf("%s: unused bits or cause set", what));
       end
       c = canon_of(ev.tenant, ev.protocol, ev.src_addr, ev.src_port, ev.dst_addr, ev.dst_port, orig_is_lo);

@@ -119,21 +119,50 @@ task automatic test_loaded_traffic();
 endtask
 
 // LOAD AT THE FIRST FULL
+// Creates of random connections over the 16 tenants, one at a time: each waits for the previous result and
+// for STASH_USED to read 0, or for 1,000 cycles after the previous create while it does not. A create with
+// fewer than four other connections of its way-0 or way-1 row cannot have gone to the stash, so STASH_USED is
+// read only after a create that could have, while it was last seen above 0, and every 1,024th create, when
+// it must read 0.
 task automatic test_first_full();
-  longint fulls;
+  logic [31:0] data;
+  longint handshake;
   real load;
   int pushed;
-  int gap;
+  int polls;
+  int waits;
+  bit stash_clean;
   start();
-  // a slower offered rate, for diagnosis only
-  if ($value$plusargs("gap_percent=%d", gap)) u_keys.gap_percent = gap;
-  fulls = 0;
+  stash_clean = 1'b1;
   pushed = 0;
-  while (fulls == 0 && pushed < u_board.model.capacity + 1000) begin
-    void'(send(conn_key(random_conn(random_below(16), random_below(4) ? 6 : 17), 0, FlagSyn, 1'b1)));
+  polls = 0;
+  waits = 0;
+  while (u_board.first_full_entries < 0 && pushed < u_board.model.capacity + 1000) begin
+    ct_conn_t c;
+    canon_t k;
+    bit could_stash;
+    int tag;
+    c = random_conn(random_below(16), random_below(4) ? 6 : 17);
+    k = conn_canon(c);
+    could_stash = u_board.model.rows_could_be_full(k, conn_row(c, 0), conn_row(c, 1), k, 1'b0);
+    tag = send(conn_key(c, 0, FlagSyn, 1'b1));
     pushed++;
-    while (u_keys.waiting() > 48) @(posedge clk);
-    if (u_board.first_full_entries >= 0) fulls = 1;
+    while (u_keys.waiting() != 0 || u_board.outstanding() != 0) @(posedge clk);
+    handshake = u_board.seen_hs[tag];
+    if (could_stash) stash_clean = 1'b0;
+    if (!stash_clean || pushed % 1024 == 0) begin
+      bit clean_before;
+      clean_before = stash_clean;
+      do begin
+        reg_value(RegStashUsed, data);
+        polls++;
+        if (clean_before)
+          ct_check(data == 0, $sformatf("STASH_USED %0d at cycle %0d, no create since it read 0 could have gone there",
+                                        data, cycle));
+      end while (data != 0 && cycle - handshake < 1000);
+      stash_clean = data == 0;
+      if (data != 0) waits++;
+    end
   end
   drain();
   ct_check(u_board.first_full_entries >= 0, $sformatf("no FULL after %0d creates", pushed));
@@ -141,47 +170,128 @@ task automatic test_first_full();
   figure("first_full_load", load);
   figure("first_full_connections", u_board.first_full_entries);
   figure("first_full_cycle", u_board.first_full_cycle);
-  begin
-    logic [31:0] data;
-    reg_value(RegStashUsed, data);
-    figure("first_full_stash_used_after", data);
-    reg_value(RegMoves, data);
-    figure("first_full_moves", data);
-    reg_value(RegWalkLimits, data);
-    figure("first_full_walk_limits", data);
-  end
+  figure("first_full_stash_polls", polls);
+  figure("first_full_stash_waits", waits);
+  reg_value(RegMoves, data);
+  figure("first_full_moves", data);
+  reg_value(RegWalkLimits, data);
+  figure("first_full_walk_limits", data);
   ct_check(load >= 0.95, $sformatf("load %0.4f at the first FULL, the specification's target is 0.95", load));
 endtask
 
+// FIRST FULL AT FULL RATE
+// The same creates offered every cycle. The specification sets no figure for this rate, since the stash drains
+// only within the maintenance share, so the load is reported and every FULL is checked against the placement
+// rule by the model.
+task automatic test_first_full_rate();
+  real load;
+  int pushed;
+  int gap;
+  longint fulls;
+  start();
+  // a slower offered rate, for diagnosis only
+  if ($value$plusargs("gap_percent=%d", gap)) u_keys.gap_percent = gap;
+  pushed = 0;
+  while (u_board.first_full_entries < 0 && pushed < u_board.model.capacity + 1000) begin
+    void'(send(conn_key(random_conn(random_below(16), random_below(4) ? 6 : 17), 0, FlagSyn, 1'b1)));
+    pushed++;
+    while (u_keys.waiting() > 48) @(posedge clk);
+  end
+  drain();
+  ct_check(u_board.first_full_entries >= 0, $sformatf("no FULL after %0d creates", pushed));
+  fulls = 0;
+  for (int t = 0; t < TenantCount; t++) fulls += u_board.model.status_count[StatusFull][t];
+  ct_check(u_board.model.mismatches == 0, $sformatf("%0d results the model does not allow",
+                                                    u_board.model.mismatches));
+  load = real'(u_board.first_full_entries) / real'(u_board.model.capacity);
+  figure("first_full_rate_load", load);
+  figure("first_full_rate_connections", u_board.first_full_entries);
+  figure("first_full_rate_cycle", u_board.first_full_cycle);
+  figure("first_full_rate_full_results", fulls);
+  begin
+    logic [31:0] data;
+    reg_value(RegStashUsed, data);
+    figure("first_full_rate_stash_used_after", data);
+    reg_value(RegMoves, data);
+    figure("first_full_rate_moves", data);
+    reg_value(RegWalkLimits, data);
+    figure("first_full_rate_walk_limits", data);
+  end
+endtask
+
 // TENANT ISOLATION
-// Tenant 0 creates at full rate far past its limit and its stash charge; the others create slowly below theirs.
+// Tenant 0 creates at full rate past its limit and its stash cap. It first fills both rows of one row pair
+// with its own connections, and a quarter of its later creates aim at that pair, so they reach the stash and
+// then FULL, while the rest are random and reach LIMIT. Tenants 1 to 15 create random connections, 20% of the
+// keys, and stay below their limits. Below 0.95 load none of them may get FULL or LIMIT.
 task automatic test_isolation();
   int victim_bad;
   int victim_creates;
   int aggressor_limit;
   int victim_limit;
+  int row0;
+  int row1;
+  int first_victim_tag;
+  int last_victim_tag;
+  int charge_max;
   real load;
   real max_load;
+  real victim_first_bad;  // load when a victim first met FULL or LIMIT
+  bit lookups_only;
+  logic [31:0] data;
   aggressor_limit = u_board.model.capacity / 4;
   victim_limit = (u_board.model.capacity * 6 / 10) / 15;
   start();
   reg_write(RegLimit, aggressor_limit);
   for (int t = 1; t < TenantCount; t++) reg_write(RegLimit + 4 * t, victim_limit + 10);
+
+  // the aggressor's full row pair
+  row0 = random_below(ROWS_PER_WAY);
+  row1 = random_below(ROWS_PER_WAY);
+  for (int i = 0; i < 2 * SlotsPerRow; i++)
+    void'(send_expect(conn_key(conn_with_rows(0, 17, row0, row1), 0, 0, 1'b1), StatusNew, StUnreplied));
+  drain();
+
   victim_creates = 0;
+  first_victim_tag = -1;
+  last_victim_tag = -1;
   max_load = 0.0;
+  victim_first_bad = -1.0;
+  charge_max = 0;
+  // the aggressor's keys can be made lookups of absent connections, for diagnosis only
+  lookups_only = $test$plusargs("aggressor_lookups");
   while (victim_creates < 15 * victim_limit) begin
-    if (random_below(5) != 0) void'(send(conn_key(random_conn(0, 6), 0, FlagSyn, 1'b1)));
-    else begin
+    if (random_below(5) != 0) begin
+      ct_conn_t c;
+      if (random_below(4) == 0) c = conn_with_rows(0, 6, row0, row1);
+      else c = random_conn(0, 6);
+      void'(send(conn_key(c, 0, FlagSyn, !lookups_only)));
+    end else begin
       int t;
       t = 1 + victim_creates % 15;
-      void'(send(conn_key(random_conn(t, random_below(2) ? 6 : 17), 0, FlagSyn, 1'b1)));
+      last_victim_tag = send(conn_key(random_conn(t, random_below(2) ? 6 : 17), 0, FlagSyn, 1'b1));
+      if (first_victim_tag < 0) first_victim_tag = last_victim_tag;
       victim_creates++;
     end
     while (u_keys.waiting() > 48) @(posedge clk);
     load = real'(u_board.model.total_entries()) / real'(u_board.model.capacity);
     if (load > max_load) max_load = load;
+    if (victim_first_bad < 0.0) begin
+      int bad;
+      bad = 0;
+      for (int t = 1; t < TenantCount; t++)
+        bad += u_board.model.status_count[StatusFull][t] + u_board.model.status_count[StatusLimit][t];
+      if (bad != 0) victim_first_bad = load;
+    end
+    if (victim_creates % 1000 == 500) begin
+      reg_value(RegStashCharge, data);
+      if (int'(data) > charge_max) charge_max = int'(data);
+    end
   end
   drain();
+  reg_value(RegStashCharge, data);
+  if (int'(data) > charge_max) charge_max = int'(data);
+
   victim_bad = 0;
   for (int t = 1; t < TenantCount; t++)
     victim_bad += u_board.model.status_count[StatusFull][t] + u_board.model.status_count[StatusLimit][t];
@@ -190,14 +300,20 @@ task automatic test_isolation();
     victim_full = 0;
     for (int t = 1; t < TenantCount; t++) victim_full += u_board.model.status_count[StatusFull][t];
     figure("isolation_victim_full", victim_full);
-    figure("isolation_first_full_load", real'(u_board.first_full_entries) / real'(u_board.model.capacity));
+    figure("isolation_victim_first_full_or_limit_load", victim_first_bad);
   end
+  figure("isolation_victim_keys_per_cycle", real'(victim_creates) / real'(u_board.seen_hs[last_victim_tag] -
+                                                                           u_board.seen_hs[first_victim_tag] + 1));
   figure("isolation_max_load", max_load);
   figure("isolation_victim_full_or_limit", victim_bad);
   figure("isolation_aggressor_limit", u_board.model.status_count[StatusLimit][0]);
   figure("isolation_aggressor_full", u_board.model.status_count[StatusFull][0]);
+  figure("isolation_aggressor_stash_charge_max", charge_max);
   ct_check(max_load < 0.95, $sformatf("the test reached load %0.3f, its own bound is 0.95", max_load));
   ct_check(u_board.model.status_count[StatusLimit][0] > 0, "the aggressor never reached its limit");
+  ct_check(u_board.model.status_count[StatusFull][0] > 0, "the aggressor never met FULL past its stash cap");
+  ct_check(charge_max == StashCap, $sformatf("STASH_CHARGE[0] up to %0d, the aggressor should hold its cap of %0d",
+                                             charge_max, StashCap));
   ct_check(victim_bad == 0, $sformatf("%0d FULL or LIMIT results for tenants below their limits at load under 0.95",
                                       victim_bad));
 endtask
@@ -296,8 +412,12 @@ task automatic run_target_test(string name, output bit found);
       test_loaded_traffic();
     end
     "first_full": begin
-      watchdog(2000000);
+      watchdog(4000000);
       test_first_full();
+    end
+    "first_full_rate": begin
+      watchdog(2000000);
+      test_first_full_rate();
     end
     "isolation": begin
       watchdog(600000);

@@ -165,6 +165,17 @@ module tb_ct_top;
   bit          found = 1'b0;
   bit          no_final_counters = 1'b0;  // set by tests that leave the counters unknown
 
+  // HANDSHAKE EDGES
+  longint aw_edge = -1;
+  longint w_edge = -1;
+  longint ar_edge = -1;
+
+  always @(posedge clk) begin
+    if (s_axil_awvalid && s_axil_awready) aw_edge = cycle;
+    if (s_axil_wvalid && s_axil_wready) w_edge = cycle;
+    if (s_axil_arvalid && s_axil_arready) ar_edge = cycle;
+  end
+
   // WATCHDOG
   always @(posedge clk) begin
     if (cycle > deadline) $fatal(1, "TEST FAILED %s: watchdog expired at cycle %0d", test_name, cycle);
@@ -252,6 +263,84 @@ module tb_ct_top;
       if ((row0 < 0 || conn_row(c, 0) == row0) && (row1 < 0 || conn_row(c, 1) == row1)) return c;
     end
     ct_fail($sformatf("no connection found for rows %0d and %0d", row0, row1));
+    return c;
+  endfunction
+
+  // A connection whose rows are exactly row0 and row1, solved from the linearity of the hash. The low endpoint
+  // is a and the addresses differ in their top bit, so the 64 free bits (both ports and the low 16 bits of both
+  // addresses) never change the canonical order.
+  logic [31:0] row_columns[64];
+  bit          row_columns_valid = 1'b0;
+
+  function automatic int free_bit_position(int j);
+    if (j < 16) return j;
+    if (j < 32) return 16 + (j - 16);
+    if (j < 48) return 16 + AddrBits + (j - 32);
+    return 32 + AddrBits + (j - 48);
+  endfunction
+
+  function automatic logic [31:0] row_pair(canon_t k);
+    int bits;
+    bits = $clog2(ROWS_PER_WAY);
+    return 32'(u_board.model.row_of(1, k)) << bits | 32'(u_board.model.row_of(0, k));
+  endfunction
+
+  function automatic ct_conn_t conn_with_rows(int tenant, int protocol, int row0, int row1);
+    ct_conn_t c;
+    logic [31:0] basis[32];
+    logic [63:0] basis_flips[32];
+    bit have[32];
+    logic [31:0] v;
+    logic [63:0] flips;
+    int bits;
+    bits = $clog2(ROWS_PER_WAY);
+    if (!row_columns_valid) begin
+      for (int j = 0; j < 64; j++) begin
+        canon_t unit;
+        unit = '0;
+        unit[free_bit_position(j)] = 1'b1;
+        row_columns[j] = row_pair(unit);
+      end
+      row_columns_valid = 1'b1;
+    end
+    foreach (have[b]) have[b] = 1'b0;
+    for (int j = 0; j < 64; j++) begin
+      v = row_columns[j];
+      flips = 64'b1 << j;
+      for (int b = 2 * bits - 1; b >= 0; b--) begin
+        if (!v[b]) continue;
+        if (have[b]) begin
+          v ^= basis[b];
+          flips ^= basis_flips[b];
+        end else begin
+          have[b] = 1'b1;
+          basis[b] = v;
+          basis_flips[b] = flips;
+          break;
+        end
+      end
+    end
+
+    c = random_conn(tenant, protocol);
+    c.a_addr[AddrBits-1] = 1'b0;
+    c.b_addr[AddrBits-1] = 1'b1;
+    v = row_pair(conn_canon(c)) ^ (32'(row1) << bits | 32'(row0));
+    flips = '0;
+    for (int b = 2 * bits - 1; b >= 0; b--) begin
+      if (!v[b]) continue;
+      if (!have[b]) begin
+        ct_fail($sformatf("rows %0d and %0d cannot be reached with this secret key", row0, row1));
+        return c;
+      end
+      v ^= basis[b];
+      flips ^= basis_flips[b];
+    end
+    for (int j = 0; j < 16; j++) if (flips[j]) c.b_port ^= 1 << j;
+    for (int j = 16; j < 32; j++) if (flips[j]) c.b_addr[j-16] ^= 1'b1;
+    for (int j = 32; j < 48; j++) if (flips[j]) c.a_port ^= 1 << (j - 32);
+    for (int j = 48; j < 64; j++) if (flips[j]) c.a_addr[j-48] ^= 1'b1;
+    ct_check(conn_row(c, 0) == row0 && conn_row(c, 1) == row1, $sformatf(
+             "solved connection has rows %0d and %0d, %0d and %0d wanted", conn_row(c, 0), conn_row(c, 1), row0, row1));
     return c;
   endfunction
 
@@ -516,6 +605,7 @@ module tb_ct_top;
   endtask
 
   task automatic set_hash(logic [31:0] key0[11], logic [31:0] key1[11]);
+    row_columns_valid = 1'b0;
     for (int i = 0; i < HashWords; i++) reg_write(RegHashKey0 + 4 * i, key0[i]);
     for (int i = 0; i < HashWords; i++) reg_write(RegHashKey1 + 4 * i, key1[i]);
   endtask
@@ -643,6 +733,7 @@ module tb_ct_top;
   `include "tb_ct_tests_basic.svh"
   `include "tb_ct_tests_targets.svh"
   `include "tb_ct_tests_corners.svh"
+  `include "tb_ct_tests_edges.svh"
 
   // MAIN
   initial begin
@@ -662,6 +753,7 @@ module tb_ct_top;
     run_basic_test(test_name, found);
     if (!found) run_target_test(test_name, found);
     if (!found) run_corner_test(test_name, found);
+    if (!found) run_edge_test(test_name, found);
     if (!found) $fatal(1, "TEST FAILED %s: no such test", test_name);
     finish_test(!no_final_counters);
   end
