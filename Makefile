@@ -177,8 +177,11 @@ $(PNR_DIR)/gate/result.txt: $(PNR_DIR)/v4/pac_top/synth/netlist.v syn/pnr/pac_ga
 	  echo pass > $@ || { echo fail > $@; exit 1; }
 
 # PLANTED FAULTS
+# The engine's table, then the tracker's
 mutants:
 	bash dv/mutants/run.sh
+	MUTANT_TABLE=dv/mutants/ct_mutants.tsv MUTANT_WAIVERS=dv/mutants/ct_waivers.tsv \
+	  MUTANT_WORK=$(BUILD_DIR)/mutants-ct bash dv/mutants/run.sh
 
 # COVERAGE
 # Line, branch and cover-point coverage in Verilator over the tests of dv/coverage/tests.txt.
