@@ -85,7 +85,7 @@ module pac_ct_aging
   logic [     RowBits-1:0] scan_row_q;
   logic                    scan_issue;
 
-  assign scan_run = regs_enable && !table_clear_busy;
+  assign scan_run = rst_n && regs_enable && !table_clear_busy;
   assign aging_sched_scan_valid = scan_run && scan_since_q >= regs_scan_gap;
   assign scan_issue = aging_sched_scan_valid && sched_aging_scan_ready;
 

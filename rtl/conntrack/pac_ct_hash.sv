@@ -76,7 +76,9 @@ module pac_ct_hash
     end
   end
 
-  assign out_valid = hash_valid_q;
+  // The valid is gated by the reset, so that it is low from the first edge in
+  // reset even when the register starts at a random value.
+  assign out_valid = rst_n && hash_valid_q;
   assign out_hash  = hash_q;
 
   // The windows end at key bit CkeyWidth + 30, so the last bits of the last

@@ -294,6 +294,8 @@ module pac_ct_ingress
   // KEY OP QUEUE
   // The queue falls through when empty, so a key reaches the scheduler in the
   // cycle its hashes leave CI3.
+  // Both valids to the scheduler are gated by the reset, so that they are low
+  // from the first edge in reset even when the registers start at random values.
   pac_ct_key_entry_t [       KeyQueueDepth-1:0] queue_entry_q;
   logic              [KeyQueuePointerWidth-1:0] queue_read_q;
   logic              [KeyQueuePointerWidth-1:0] queue_write_q;
@@ -313,7 +315,7 @@ module pac_ct_ingress
 
   assign queue_empty                = queue_count_q == '0;
   assign head_entry                 = queue_empty ? arrive_entry_ci3 : queue_entry_q[queue_read_q];
-  assign ingress_sched_key_valid    = !queue_empty || key_arrive_ci3;
+  assign ingress_sched_key_valid    = rst_n && (!queue_empty || key_arrive_ci3);
   assign key_issue                  = ingress_sched_key_valid && sched_ingress_key_ready;
   assign queue_push                 = key_arrive_ci3 && !(queue_empty && key_issue);
   assign queue_pop                  = key_issue && !queue_empty;
@@ -397,7 +399,7 @@ module pac_ct_ingress
     end
   end
 
-  assign ingress_sched_mailbox_valid = mailbox_valid_q;
+  assign ingress_sched_mailbox_valid = rst_n && mailbox_valid_q;
   assign ingress_sched_mailbox_op    = mailbox_op_q;
 
 endmodule
