@@ -289,6 +289,7 @@ Notes:
 - A key leaves the slice only when the queue has room for it and for every op in CI1 to CI3. One counter holds that sum, so the admission is a compare of a register and the slice's pop has the whole cycle for its fan-out to 650 flops in V6. Mailbox ops are counted too, although they never enter the queue, so the rule needs no op kind and costs at most one cycle per command. With 8 entries a key enters every cycle while the scheduler takes one per cycle, and the queue rides out a few maintenance slots before the slice fills.
 - A mailbox command is canonicalized by its own comparator at its handshake and enters CI1 in the next cycle, ahead of the slice head. A steady key stream would otherwise hold it off for as long as it lasts, and with one shared comparator the select would sit in front of it. Only one command is ever pending, so the op register is always free when it reaches CI3.
 - The secret keys are read at CI1 straight from the register block. They change only while the tracker is disabled and holds no connection.
+- Both valids to the scheduler and the valid of each hash are ANDed with the synchronized reset, as the slice's ready is. They are then low from the first clock edge in reset even where a simulation starts the registers at random values, before the first reset edge has cleared them. The aging unit gates ``event_tvalid`` and its scan request the same way.
 - In the hash, 16 key bits per group gives 7 groups in V4 and 19 in V6, which leaves the two XOR trees of V6 near equal depth. The last 21 bits of each secret key are never read. Each instance holds ``32 * CkeyWidth`` AND terms and the same number of XOR inputs (3,456 in V4, 9,600 in V6). The cuckoo engine has two more instances.
 - Synthesized alone at the slow corner with the unit constraints, ``pac_ct_ingress`` with its two hashes is 12,878 cells (2,416 registers) in V4 at 8192 rows per way and 30,745 cells (5,550 registers) in V6 at 4096. One ``pac_ct_hash`` is 6,288 cells in V4 and 17,135 in V6. By the synthesis estimate all of them meet 450 MHz, and the V6 ingress also meets a period of 1900 ps. Its longest path runs from the slice head through the endpoint compare and the lo and hi select into CI1.
 
