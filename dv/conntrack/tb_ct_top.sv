@@ -734,6 +734,7 @@ module tb_ct_top;
   `include "tb_ct_tests_targets.svh"
   `include "tb_ct_tests_corners.svh"
   `include "tb_ct_tests_edges.svh"
+  `include "tb_ct_tests_rules.svh"
 
   // MAIN
   initial begin
@@ -754,6 +755,7 @@ module tb_ct_top;
     if (!found) run_target_test(test_name, found);
     if (!found) run_corner_test(test_name, found);
     if (!found) run_edge_test(test_name, found);
+    if (!found) run_rule_test(test_name, found);
     if (!found) $fatal(1, "TEST FAILED %s: no such test", test_name);
     finish_test(!no_final_counters);
   end
