@@ -194,6 +194,8 @@ Notes:
 - The victim slot is a counter that advances with every issued ``MOVE``, across walks. The first ``MOVE`` of each walk takes the other way than the first ``MOVE`` of the walk before, so repeated walks of one entry do not keep evicting from one way.
 - The secret keys can be written only while every ``COUNT`` is 0, so they are stable while the stash holds a connection. A ``MOVE`` hashed under an old secret can still be waiting after its entry was deleted, and it commits as stale.
 - Moves need no tick or epochs of their own. The scheduler fills them at issue like any other op.
+- Under the maintenance share a move takes from nine to about 13 cycles, and only one walk runs. With creates offered as the specification's capacity target states, the first ``FULL`` came at loads from 0.958 to 0.967 (V4, 1,024 rows per way, four seeds). Creates offered at a high rate fall behind the engine once the load passes about 0.6, and a tenant whose two charged entries still wait then gets ``FULL``.
+- The round robin is per walk, not per move. A tenant whose stash entries cannot be placed (its own connections fill both of their rows) runs a walk of ``MAX_WALK`` moves at each of its turns, 300 to 400 cycles at the default, while a walk of another tenant is usually a few moves. Such a tenant takes most of the engine's time, and in the top-level isolation test the other tenants, creating at 0.17 keys per cycle, met ``FULL`` from a load of about 0.77. Skipping an entry whose last walk ended at ``MAX_WALK`` until a commit frees a slot in its rows would keep such a tenant from crowding out the others. It is not built.
 
 The checker computes both rows of every offered ``MOVE`` with a bit-serial Toeplitz hash of the specification, wherever the secret has not changed since the hash was launched. It also checks one ``MOVE`` in flight at most, the handshake, that the outcome names the entry of the ``MOVE`` in flight, that after a swap below ``MAX_WALK`` the next ``MOVE`` takes the victim from the same entry toward the other way, that the walk limit pulses exactly at the ``MAX_WALK``-th swap, that picks go only to tenants with occupied entries and pass over none more than 15 times, and that no ``MOVE`` is offered more than three cycles after the stash last held an entry.
 
