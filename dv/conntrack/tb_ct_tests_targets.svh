@@ -237,6 +237,7 @@ task automatic test_isolation();
   real load;
   real max_load;
   real victim_first_bad;  // load when a victim first met FULL or LIMIT
+  longint victim_first_bad_cycle;
   bit lookups_only;
   logic [31:0] data;
   aggressor_limit = u_board.model.capacity / 4;
@@ -257,6 +258,7 @@ task automatic test_isolation();
   last_victim_tag = -1;
   max_load = 0.0;
   victim_first_bad = -1.0;
+  victim_first_bad_cycle = -1;
   charge_max = 0;
   // the aggressor's keys can be made lookups of absent connections, for diagnosis only
   lookups_only = $test$plusargs("aggressor_lookups");
@@ -281,7 +283,10 @@ task automatic test_isolation();
       bad = 0;
       for (int t = 1; t < TenantCount; t++)
         bad += u_board.model.status_count[StatusFull][t] + u_board.model.status_count[StatusLimit][t];
-      if (bad != 0) victim_first_bad = load;
+      if (bad != 0) begin
+        victim_first_bad = load;
+        victim_first_bad_cycle = cycle;
+      end
     end
     if (victim_creates % 1000 == 500) begin
       reg_value(RegStashCharge, data);
@@ -301,6 +306,7 @@ task automatic test_isolation();
     for (int t = 1; t < TenantCount; t++) victim_full += u_board.model.status_count[StatusFull][t];
     figure("isolation_victim_full", victim_full);
     figure("isolation_victim_first_full_or_limit_load", victim_first_bad);
+    figure("isolation_victim_first_full_or_limit_cycle", victim_first_bad_cycle);
   end
   figure("isolation_victim_keys_per_cycle", real'(victim_creates) / real'(u_board.seen_hs[last_victim_tag] -
                                                                            u_board.seen_hs[first_victim_tag] + 1));
