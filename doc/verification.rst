@@ -245,7 +245,7 @@ it checks against the specification's bound P plus the four keys of the slice an
   the flooder sends on two and on four sources beside neighbours on each, at ``LIMIT`` 28, with an
   ``XOFF_LEVEL`` of 3 and 9 that covers the keys in transit on all but one of its sources. The peak of
   every source is checked against P, and a P that reaches ``ROB_SLOTS`` fails the test.
-- ``top_fairness_headroom_four_sources_v4_s151`` (and ``_v6_s152``): the worst case of P. The flooder
+- ``top_fairness_headroom_four_sources_v4_s191`` (and ``_v6_s192``): the worst case of P. The flooder
   sends on all four sources at ``LIMIT`` 28 and ``XOFF_LEVEL`` 9, so the keys still in transit when its
   budget runs out take its three headroom keys, and the other 15 tenants hold keys at equal weights.
   They keep ``LIMIT`` = ``RESERVE`` = 5 and never need headroom. The test fails if any source holds a

@@ -63,7 +63,7 @@ Every figure below was measured by the target named beside it on the current sou
 | The same with the flooder sharing its source with three tenants | at least 0.95 | 1.000 | `make test`, `top_fairness_flood_shared_v4_s63` |
 | The same with all 16 tenants on one source, flooder at limit 28 | at least 0.95 | 1.000, peak 1,601 results waiting on the source | `make test`, `top_fairness_all_one_source_v4_s101` |
 | The same with the flooder at limit 28 sending on two and on four sources | at least 0.95, peak results waiting on a source within the bound P of 1,988 | 1.000 and 1.000, peaks 447 and 366 | `make test`, `top_fairness_flood_two_sources_v4_s102`, `top_fairness_flood_four_sources_v4_s103` |
-| The same with the flooder at limit 28 on all four sources taking its headroom keys, the worst case of P | at least 0.95, peaks within P of 1,988, no head key held back with a reorder slot free | 1.000, peak 489, none held back (V4 and V6) | `make test`, `top_fairness_headroom_four_sources_v4_s151`, `_v6_s152` |
+| The same with the flooder at limit 28 on all four sources taking its headroom keys, the worst case of P | at least 0.95, peaks within P of 1,988, no head key held back with a reorder slot free | 1.000, peaks 478 (V4) and 488 (V6), none held back | `make test`, `top_fairness_headroom_four_sources_v4_s191`, `_v6_s192` |
 | The same with the flooder's limit cut, and a reserve raised, in mid-flood | at least 0.95 | 1.002 and 1.000 | `make test`, `top_fairness_limit_cut_v4_s104`, `top_fairness_reserve_raise_v4_s105` |
 | Cycles per rule insert under saturated traffic, builder-placed ACL rules | at most 64 | 18.2 (V4), 22.0 (V6) | `make test`, `top_insert_rate_v4_s81`, `_v6_s90` |
 | The same for firewall-style rules | at most 64 | 29.6 | `make test`, `top_insert_rate_firewall_v4_s82` |
