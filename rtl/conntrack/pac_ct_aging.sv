@@ -8,6 +8,7 @@ module pac_ct_aging
     input  logic                                 rst_n,
     input  logic                                 regs_enable,
     input  logic          [ TickCyclesWidth-1:0] regs_tick_cycles,
+    input  logic                                 regs_tick_restart,
     input  logic          [    ScanGapWidth-1:0] regs_scan_gap,
     input  logic                                 table_clear_busy,
     output logic                                 aging_sched_scan_valid,
@@ -44,26 +45,20 @@ module pac_ct_aging
   localparam logic [RowFieldWidth-1:0] LastRow = RowFieldWidth'(ROWS_PER_WAY - 1);
 
   // TICK
-  // A write of TICK_CYCLES is seen as a change of its value, and the prescaler
-  // restarts in the next cycle. A write of the value already held is not seen.
-  logic [TickCyclesWidth-1:0] tick_cycles_q;
+  // The prescaler restarts in the first cycle of a new TICK_CYCLES, also when
+  // the write kept the value.
   logic [TickCyclesWidth-1:0] tick_last_q;  // TICK_CYCLES - 1
   logic [TickCyclesWidth-1:0] prescaler_q;
   logic [     StampWidth-1:0] tick_q;
-  logic                       tick_cycles_written;
-
-  assign tick_cycles_written = regs_tick_cycles != tick_cycles_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tick_cycles_q <= TickCyclesWidth'(TickCyclesDefault);
       tick_last_q   <= TickCyclesWidth'(TickCyclesDefault - 1);
       prescaler_q   <= '0;
       tick_q        <= '0;
     end else begin
-      tick_cycles_q <= regs_tick_cycles;
       tick_last_q   <= regs_tick_cycles - 1'b1;
-      if (tick_cycles_written) begin
+      if (regs_tick_restart) begin
         prescaler_q <= '0;
       end else if (regs_enable && prescaler_q == tick_last_q) begin
         prescaler_q <= '0;

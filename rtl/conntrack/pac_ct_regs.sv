@@ -26,6 +26,7 @@ module pac_ct_regs
     output logic regs_enable,
     output logic [Ways-1:0][HashKeyWidth-1:0] regs_hash_key,
     output logic [TickCyclesWidth-1:0] regs_tick_cycles,
+    output logic regs_tick_restart,
     output logic [ScanGapWidth-1:0] regs_scan_gap,
     output logic [MaintGapWidth-1:0] regs_maint_gap,
     output logic [MaxWalkWidth-1:0] regs_max_walk,
@@ -387,6 +388,15 @@ module pac_ct_regs
 
   assign write_error_wr1 = write_static_error_wr1 || rule_error_wr1;
   assign commit_wr1 = write_valid_wr1 && !write_error_wr1;
+
+  // TICK RESTART
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_tick_restart <= 1'b0;
+    end else begin
+      regs_tick_restart <= commit_wr1 && write_address_q.name == RegTickCycles;
+    end
+  end
   assign command_commit_wr1 = commit_wr1 && write_address_q.name == RegMboxCommand;
 
   // WRITE RESPONSE

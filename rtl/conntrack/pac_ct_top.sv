@@ -55,6 +55,7 @@ module pac_ct_top
   logic                                           regs_enable;
   logic                  [Ways-1:0][HashKeyWidth-1:0] regs_hash_key;
   logic                  [TickCyclesWidth-1:0]    regs_tick_cycles;
+  logic                                           regs_tick_restart;
   logic                  [ScanGapWidth-1:0]       regs_scan_gap;
   logic                  [MaintGapWidth-1:0]      regs_maint_gap;
   logic                  [MaxWalkWidth-1:0]       regs_max_walk;
@@ -161,6 +162,7 @@ module pac_ct_top
     .regs_enable                 (regs_enable),
     .regs_hash_key               (regs_hash_key),
     .regs_tick_cycles            (regs_tick_cycles),
+    .regs_tick_restart           (regs_tick_restart),
     .regs_scan_gap               (regs_scan_gap),
     .regs_maint_gap              (regs_maint_gap),
     .regs_max_walk               (regs_max_walk),
@@ -338,6 +340,7 @@ module pac_ct_top
     .rst_n                       (rst_n_sync),
     .regs_enable                 (regs_enable),
     .regs_tick_cycles            (regs_tick_cycles),
+    .regs_tick_restart           (regs_tick_restart),
     .regs_scan_gap               (regs_scan_gap),
     .table_clear_busy            (table_clear_busy),
     .aging_sched_scan_valid      (aging_sched_scan_valid),

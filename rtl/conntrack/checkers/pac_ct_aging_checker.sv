@@ -8,6 +8,7 @@ module pac_ct_aging_checker
     input logic                                          rst_n,
     input logic                                          regs_enable,
     input logic          [          TickCyclesWidth-1:0] regs_tick_cycles,
+    input logic                                               regs_tick_restart,
     input logic          [             ScanGapWidth-1:0] regs_scan_gap,
     input logic                                          table_clear_busy,
     input logic                                          aging_sched_scan_valid,
@@ -61,6 +62,7 @@ module pac_ct_aging_checker
   // TICK
   // Counts the enabled cycles since the last tick or the last change of
   // TICK_CYCLES. A tick must come exactly when the count reaches TICK_CYCLES.
+  // A write of TICK_CYCLES pulses regs_tick_restart in the cycle its value lands.
   logic                     tick_step;
   logic [TickCyclesWidth:0] enabled_count_q;
 
@@ -69,7 +71,7 @@ module pac_ct_aging_checker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       enabled_count_q <= '0;
-    end else if (regs_tick_cycles != $past(regs_tick_cycles)) begin
+    end else if (regs_tick_restart) begin
       enabled_count_q <= '0;
     end else if (tick_step) begin
       enabled_count_q <= (TickCyclesWidth + 1)'(regs_enable);
