@@ -164,12 +164,14 @@ Notes:
 
 - An op issued in t0 commits in t7, and the counts hold its commit from t8. We register the three counts once more, so that their adders stay out of the issue path, and our copies hold the commit from t9. Every issued op sits in a shift register of nine stages with registered sums of ops, keys and reserved events, so it stays reserved through t9. That is one cycle longer than the copies need, so a count that lags by a further register still never overflows. It costs little rate, since nine ops in flight leave seven entries of each 16-entry queue.
 - The staging spare (free entries less the reserved events) can be negative for a cycle or two, because each op stays reserved after its events land. Ops that reserve no event still issue then.
-- While a ``SCAN`` is valid, every other op that reserves events must leave nine staging entries beyond its own. Without this, a stream of creates that each replace a dead connection takes every staging entry as it drains and the scan never fits. Ops that reserve no event are not held.
-- The scan bound holds as follows. Once the scan fits, the round robin lets at most two other maintenance ops ahead of it, and maintenance slots come at most ``MAINT_GAP`` cycles apart, so it issues within ``3 * MAINT_GAP`` cycles. It fits within about 20 cycles of becoming valid, because the reserved events land within eight cycles and the staging drains one entry per cycle. The bound therefore assumes that the event staging drains one entry per cycle and that a write queue drains when nothing issues.
+- A ``SCAN`` that has waited eight cycles holds every other op that reserves events until it issues. Ops that reserve no event are not held. Without the hold, a stream of creates that each replace a dead connection takes every staging entry as it drains and the scan never fits.
+- The hold waits eight cycles because the scans' own reservations can fill the staging. At ``SCAN_GAP`` 1 and ``MAINT_GAP`` 2 three scans in flight reserve 27 of the 32 entries, and an earlier rule that held creates for as long as any scan was valid kept every create out (ct_fast_scan_v4_s155 took 11 keys, then none in 200,000 cycles). With the delayed hold the same test takes all its 12,000 keys, and the longest wait of a scan in it was 6 cycles.
+- The scan bound holds as follows. Let the scan become valid in cycle v. From v + 8 no other op reserves events. The ops issued before then leave the in-flight sums by v + 17 and put their events into the staging by the end of v + 14, and the staging drains one entry per cycle from then on, so our copy of the free count shows at least nine from v + 25 and the scan fits. The round robin lets at most two other maintenance ops ahead of it, and maintenance slots come at most ``MAINT_GAP`` cycles apart, so it issues by v + 24 + 3 * ``MAINT_GAP``. That is within the specification's ``4 * MAINT_GAP + 32`` cycles with ``MAINT_GAP + 8`` cycles to spare. The bound assumes that the event staging drains one entry per cycle and that a write queue drains when nothing issues.
+- Keys lose slots only to maintenance within the share, to a missing room, and to the hold, which lasts at most from v + 8 until the scan issues, once per scan.
 - ``sched_aging_flush_valid_cs0`` is combinational in the issue cycle. The ``FLUSH`` op itself carries the old epochs.
 - The ready outputs depend on the valids of all four sources, so no source may make its valid depend on its ready.
 
-The checker counts the ops in flight from the CR0 register over exactly ``IssueToCommit`` cycles and checks every issue against the rooms the counts need. It checks one op per cycle, that every source holds its valid and op until ready, the CR0 op with the tick and epochs of its issue cycle, the flush pulse, the maintenance share, that maintenance takes an open slot ahead of a key, that no slot is left idle when a source could issue, the round robin (a maintenance source that could issue throughout is passed over at most twice), and the scan bound of ``4 * MAINT_GAP + 32`` cycles, against the largest ``MAINT_GAP`` seen while the scan waits.
+The checker counts the ops in flight from the CR0 register over exactly ``IssueToCommit`` cycles and checks every issue against the rooms the counts need. It checks one op per cycle, that every source holds its valid and op until ready, the CR0 op with the tick and epochs of its issue cycle, the flush pulse, the maintenance share, that maintenance takes an open slot ahead of a key, that no slot is left idle when a source could issue, the round robin (a maintenance source that could issue throughout is passed over at most twice), that no op reserving events issues while a scan has waited eight cycles, and the scan bound of ``4 * MAINT_GAP + 32`` cycles, against the largest ``MAINT_GAP`` seen while the scan waits.
 
 Cuckoo engine
 -------------
@@ -304,7 +306,7 @@ Aging and events
 
 Notes:
 
-- The register block gives no strobe for a write of ``TICK_CYCLES``, so we see a write as a change of ``regs_tick_cycles``. The prescaler restarts at 0 in the cycle after the change, and the tick does not step in the change cycle. A write of the value already held does not restart the prescaler, which departs from the specification. The fix is a one-cycle write strobe from the register block.
+- The register block pulses ``regs_tick_restart`` in the first cycle of a new ``TICK_CYCLES``, also for a write of the value already held. The prescaler restarts at 0 in that cycle, and the tick does not step in it.
 - A ``SCAN`` is requested in every cycle in which the tracker is enabled, the clear is done and at least ``SCAN_GAP`` cycles have passed since the last ``SCAN`` issued. The request is withdrawn if ``ENABLE`` falls or ``SCAN_GAP`` is raised while it waits, so no ``SCAN`` ever issues closer than the gap in force. The row advances only when a ``SCAN`` issues, so a pass resumes where it stopped.
 - ``aging_regs_pass_done``, ``aging_regs_event_sent`` and ``aging_regs_event_dropped`` are registered, one cycle after the commit or port transfer they count.
 - Synthesized alone in the same way, ``pac_ct_aging`` is 28,308 cells (5,674 registers) in V4 and 76,835 cells (14,889 registers) in V6, nearly all of it the 48 event entries and their selects. It meets 450 MHz by the synthesis estimate, and 1900 ps in V6. Its longest path runs from the event valid mask through the lane select into the staging entries.
@@ -332,4 +334,4 @@ A flush is done when a pass that began after it has committed its last row. Scan
 
 The staging queue is 16 lanes of two entries. Event j of a commit goes to position ``write + j`` and position p lives in lane ``p mod 16``, so each lane takes at most one event per cycle and chooses it with one 9-way select from a 4-bit add and compare. The staging moves its oldest event into the event queue in every cycle in which it holds one. The event is dropped when the queue holds 16 events and none leaves on the port in that cycle. ``aging_sched_staging_free`` is registered and counts the commit of a cycle from the next cycle. ``event_tdata`` is driven from the queue entries through a 16-way read select, not straight from a flop.
 
-The aging checker counts the enabled cycles between ticks and requires each tick exactly ``TICK_CYCLES`` of them after the last tick or change. It checks the scan spacing and that a ``SCAN`` is requested as soon as the gap allows, each ``SCAN`` op against its expected row, the pass pulse, the epochs, and ``FLUSH_PENDING`` against a model that numbers passes as they begin and clears a flush at the end of the first pass numbered after it. Shadow copies of the staging and event queues check that no commit overflows the staging, that events leave the staging and the port in commit and index order, that an event is dropped only at 16 waiting with none leaving, and that every staged event is either sent, dropped or still held.
+The aging checker counts the enabled cycles between ticks and requires each tick exactly ``TICK_CYCLES`` of them after the last tick or restart. It checks the scan spacing and that a ``SCAN`` is requested as soon as the gap allows, each ``SCAN`` op against its expected row, the pass pulse, the epochs, and ``FLUSH_PENDING`` against a model that numbers passes as they begin and clears a flush at the end of the first pass numbered after it. Shadow copies of the staging and event queues check that no commit overflows the staging, that events leave the staging and the port in commit and index order, that an event is dropped only at 16 waiting with none leaving, and that every staged event is either sent, dropped or still held.

@@ -48,7 +48,8 @@ module pac_ct_sched
   localparam int OpWidth = $bits(pac_ct_op_t);
   localparam logic signed [RoomWidth-1:0] SpareOne = RoomWidth'(1);
   localparam logic signed [RoomWidth-1:0] SpareScan = RoomWidth'(EventsPerOp);
-  localparam logic signed [RoomWidth-1:0] SpareOneAndScan = RoomWidth'(EventsPerOp + 1);
+  localparam int ScanHoldAfter = 8;  // cycles a scan waits before it holds creates
+  localparam int ScanWaitWidth = $clog2(ScanHoldAfter + 1);
 
   // Only 0, 1 and EventsPerOp occur.
   function automatic logic [EventCountWidth-1:0] op_events(input pac_ct_op_e kind,
@@ -128,28 +129,42 @@ module pac_ct_sched
     end
   end
 
+  // SCAN HOLD
+  // Once a scan has waited ScanHoldAfter cycles, no other op that reserves
+  // events issues until the scan has. The hold waits so long because at the
+  // fastest scan pace the scans' own reservations can leave too little room for
+  // a create beside a scan, and an immediate hold then keeps every create out.
+  logic [ScanWaitWidth-1:0] scan_wait_q;  // cycles the scan has waited, saturating
+  logic                     scan_hold;
+
+  assign scan_hold = aging_sched_scan_valid && scan_wait_q == ScanWaitWidth'(ScanHoldAfter);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_wait_q <= '0;
+    end else if (!aging_sched_scan_valid || sched_aging_scan_ready) begin
+      scan_wait_q <= '0;
+    end else if (!scan_hold) begin
+      scan_wait_q <= scan_wait_q + 1'b1;
+    end
+  end
+
   // EVENT STAGING ROOM
-  // While a scan waits, every other op that reserves events leaves room for the
-  // scan's nine as well. Without it a stream of creates that replace dead
-  // connections takes each staging entry as it frees and the scan never fits.
   logic signed [RoomWidth-1:0] staging_spare;  // free beyond the reservations
   logic                        spare_one;
   logic                        spare_scan;
-  logic                        spare_one_and_scan;
   logic        [  Sources-1:0] staging_room;
 
   assign staging_spare = signed'(RoomWidth'(staging_free_q)) - signed'(RoomWidth'(flight_events_q));
   assign spare_one = staging_spare >= SpareOne;
   assign spare_scan = staging_spare >= SpareScan;
-  assign spare_one_and_scan = staging_spare >= SpareOneAndScan;
 
   always_comb begin
     for (int s = 0; s < Sources; s++) begin
       if (source_events[s] == '0) begin
         staging_room[s] = 1'b1;
       end else if (source_events[s] == EventCountWidth'(1)) begin
-        staging_room[s] = (aging_sched_scan_valid && s != SourceScan) ? spare_one_and_scan :
-            spare_one;
+        staging_room[s] = spare_one && !(scan_hold && s != SourceScan);
       end else begin
         staging_room[s] = spare_scan;
       end

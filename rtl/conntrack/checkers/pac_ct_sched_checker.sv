@@ -36,6 +36,7 @@ module pac_ct_sched_checker
   localparam int SourceScan = 3;
   localparam int WaitWidth = 8;
   localparam int ScanSlack = 32;  // the specification's scan bound beyond 4 * MAINT_GAP
+  localparam int ScanHoldAfter = 8;
 
   default clocking @(posedge clk);
   endclocking
@@ -234,10 +235,36 @@ module pac_ct_sched_checker
         window_events
     );
 
+  // SCAN HOLD
+  // A scan that has waited ScanHoldAfter cycles stops every other op that
+  // reserves events until it issues.
+  logic [WaitWidth-1:0] scan_waited_q;  // cycles the scan has waited, saturating
+  logic                 scan_hold;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_waited_q <= '0;
+    end else if (!aging_sched_scan_valid || sched_aging_scan_ready) begin
+      scan_waited_q <= '0;
+    end else if (scan_waited_q != '1) begin
+      scan_waited_q <= scan_waited_q + 1'b1;
+    end
+  end
+
+  assign scan_hold = aging_sched_scan_valid && int'(scan_waited_q) >= ScanHoldAfter;
+
+  for (genvar s = SourceKey; s < SourceScan; s++) begin : g_hold
+    a_scan_hold :
+    assert property (scan_hold && fire[s] |-> op_events(
+        source_op[s].kind, source_op[s].create
+    ) == 0)
+    else $error("source %0d reserved events while the scan waited %0d cycles", s, scan_waited_q);
+  end
+
   // COULD ISSUE
   // The scheduler judges room from a registered copy of each count and keeps
-  // every op reserved for two cycles more than the window above. It also keeps
-  // nine staging entries for a waiting scan. "Could issue" follows the same rules.
+  // every op reserved for two cycles more than the window above. "Could issue"
+  // follows the same rules and the scan hold.
   logic [1:0] late_op_q;  // issued one and two cycles before the window
   logic [1:0] late_key_q;
   int late_events_q[2];
@@ -277,11 +304,9 @@ module pac_ct_sched_checker
     for (int s = 0; s < Sources; s++) begin
       int need;
       need = op_events(source_op[s].kind, source_op[s].create);
-      if (s != SourceScan && need != 0 && aging_sched_scan_valid) begin
-        need += EventsPerOp;
-      end
       could[s] = valid[s] && !table_clear_busy &&
-          (need == 0 || held_events + need <= int'(staging_free_q));
+          (need == 0 || held_events + need <= int'(staging_free_q)) &&
+          !(s != SourceScan && need != 0 && scan_hold);
       for (int w = 0; w < Ways; w++) begin
         if (int'(queue_used_q[w]) + held_ops + 1 > WriteQueueDepth) begin
           could[s] = 1'b0;
