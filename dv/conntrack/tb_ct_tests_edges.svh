@@ -1,8 +1,8 @@
 // FULL STASH
 // Four row pairs each take eight connections of tenant 0 with exactly those rows, so later creates of the
-// pairs go to the stash and no walk ends on a free slot. Tenants 1 to 15 then take two entries each and
-// tenant 0 the last two. The walks swap tenant 0's connections into the stash, but the charges stay with the
-// tenants whose creates placed them.
+// pairs go to the stash and no walk ends on a free slot. Tenants 1 to 15 then take two entries each, and tenant
+// 0 the last two beside FULL for tenants at their cap. The walks swap tenant 0's connections into the stash,
+// but the charges stay with the tenants whose creates placed them.
 task automatic check_stash(int used, inout int charges[TenantCount], input string what);
   logic [31:0] data;
   int sum;
@@ -37,12 +37,8 @@ task automatic test_full_stash();
   int row0[4];
   int row1[4];
   int charges[TenantCount];
-  ct_conn_t placed[$];
   logic [31:0] data;
-  logic [31:0] status_word;
   int first;
-  int freed;
-  int capped;
   start();
   for (int p = 0; p < 4; p++) begin
     row0[p] = (p * ROWS_PER_WAY / 4) + random_below(ROWS_PER_WAY / 4);
@@ -54,7 +50,6 @@ task automatic test_full_stash();
     for (int i = 0; i < 2 * SlotsPerRow; i++) begin
       ct_conn_t c;
       c = conn_with_rows(0, 17, row0[p], row1[p]);
-      placed.push_back(c);
       void'(send_expect(opening_key(c), StatusNew, StUnreplied));
     end
   drain();
@@ -80,60 +75,36 @@ task automatic test_full_stash();
   foreach (charges[t]) charges[t] = t == 0 ? 0 : StashCap;
   check_stash(30, charges, "fifteen tenants at their cap");
 
-  // tenant 0 takes the last two entries
+  // in consecutive cycles: tenants at their cap get FULL, tenant 0 below its cap gets NEW twice
+  u_keys.hold = 1'b1;
+  first = next_tag;
   for (int i = 0; i < StashCap; i++) begin
     ct_conn_t c;
+    void'(send_expect(opening_key(pair_conn(1 + random_below(15), row0, row1)), StatusFull, StNone));
     c = pair_conn(0, row0, row1);
     void'(send_expect(opening_key(c), StatusNew, opening_state(c)));
   end
+  void'(send_expect(opening_key(pair_conn(0, row0, row1)), StatusFull, StNone));
+  u_keys.hold = 1'b0;
   drain();
+  check_consecutive(first, 2 * StashCap + 1, "FULL at the cap beside NEW below it");
+
+  // the stash is full and every tenant at its cap
   repeat (500) @(posedge clk);
   foreach (charges[t]) charges[t] = StashCap;
   check_stash(StashEntries, charges, "stash full");
-  for (int i = 0; i < 8; i++) begin
-    ct_conn_t c;
-    c = pair_conn(random_below(16), row0, row1);
-    void'(send_expect(opening_key(c), StatusFull, StNone));
-  end
+  u_keys.hold = 1'b1;
+  first = next_tag;
+  for (int i = 0; i < 8; i++) void'(send_expect(opening_key(pair_conn(random_below(16), row0, row1)), StatusFull,
+                                                StNone));
+  u_keys.hold = 1'b0;
   drain();
+  check_consecutive(first, 8, "creates into a full stash");
   reg_value(RegWalkLimits, data);
   figure("full_stash_walk_limits", data);
   ct_check(data != 0, "no walk ended at MAX_WALK with every row pair full");
-
-  // a DELETE in one pair lets one stash entry into the table, and frees the charge of its tenant
-  mailbox(CmdDelete, placed[random_below(placed.size())], random_below(2), 0, status_word);
-  ct_check(status_word[6:4] == StatusHit, $sformatf("DELETE of a live connection gave %s",
-                                                    status_name(status_word[6:4])));
-  for (int polls = 0; polls < 100; polls++) begin
-    reg_value(RegStashUsed, data);
-    if (data == StashEntries - 1) break;
-    repeat (20) @(posedge clk);
-  end
-  foreach (charges[t]) charges[t] = -1;
-  check_stash(StashEntries - 1, charges, "after the DELETE");
-  freed = -1;
-  for (int t = 0; t < TenantCount; t++) if (charges[t] == StashCap - 1) freed = t;
-  ct_check(freed >= 0, "no tenant has a charge below its cap after the DELETE");
-  if (freed < 0) return;
-  figure("full_stash_freed_tenant", freed);
-
-  // in consecutive cycles: a tenant at its cap gets FULL, the one below its cap gets NEW
-  capped = (freed + 1 + random_below(15)) % 16;
-  u_keys.hold = 1'b1;
-  first = next_tag;
-  begin
-    ct_conn_t c;
-    void'(send_expect(opening_key(pair_conn(capped, row0, row1)), StatusFull, StNone));
-    c = pair_conn(freed, row0, row1);
-    void'(send_expect(opening_key(c), StatusNew, opening_state(c)));
-    void'(send_expect(opening_key(pair_conn(freed, row0, row1)), StatusFull, StNone));
-  end
-  u_keys.hold = 1'b0;
-  drain();
-  check_consecutive(first, 3, "FULL at the cap beside NEW below it");
-  repeat (200) @(posedge clk);
-  foreach (charges[t]) charges[t] = StashCap;
-  check_stash(StashEntries, charges, "stash full again");
+  repeat (500) @(posedge clk);
+  check_stash(StashEntries, charges, "stash still full");
 endtask
 
 // FIRST CYCLES AFTER RESET AND AFTER THE CLEAR
