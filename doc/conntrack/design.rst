@@ -176,7 +176,7 @@ The checker counts the ops in flight from the CR0 register over exactly ``IssueT
 Cuckoo engine
 -------------
 
-``pac_ct_cuckoo`` runs one walk at a time with at most one ``MOVE`` in flight. A walk starts by picking a tenant round robin (``pac_rr_arbiter`` over the tenants that hold an occupied stash entry), then takes that tenant's lowest occupied entry j and registers its key. Both ways of the key are hashed by two ``pac_ct_hash`` instances, and the ``MOVE`` is offered in the cycle the rows come out, then held from registers until the scheduler takes it. A new walk offers its first ``MOVE`` four cycles after the pick. A walk that follows a victim launches its hash in the cycle of the outcome, straight from the outcome port, and offers the next ``MOVE`` two cycles later, so a walk makes one move in at least nine cycles.
+``pac_ct_cuckoo`` keeps one walk per stash entry, each with at most one ``MOVE`` between its pick and its outcome, and picks move by move. A pick takes a tenant round robin (``pac_rr_arbiter`` over the tenants charged with an entry that may be picked), then one of that tenant's entries by a second ``pac_rr_arbiter`` over the 32 entries. The entry's key is read from the stash flops in the pick cycle into a queue of two prepared ``MOVE`` ops. Both ways of the key are hashed by two ``pac_ct_hash`` instances from the next cycle, and the ``MOVE`` is offered in the cycle its rows come out, three cycles after the pick, then held from the queue until the scheduler takes it. No pick is made while two ``MOVE`` ops are prepared. An entry can be picked again in the cycle after its outcome, when the stash flops already hold the victim of a swap, so one walk makes a move in at least 11 cycles and the walks of different entries overlap.
 
 .. list-table::
    :header-rows: 1
@@ -184,22 +184,25 @@ Cuckoo engine
    * - Outcome
      - Next
    * - ``MoveStale``
-     - Reread entry j in the next cycle. If it is occupied, a new walk of its key, otherwise a new pick
+     - The walk ends. The entry can be picked for a new walk of what it now holds
    * - ``MovePlaced``
-     - ``cuckoo_regs_move_done``, then a new pick
+     - ``cuckoo_regs_move_done``, the walk ends
    * - ``MoveSwapped``
-     - ``cuckoo_regs_move_done``. Below ``MAX_WALK`` swaps, a ``MOVE`` of the victim from entry j toward the way it did not leave. At ``MAX_WALK``, ``cuckoo_regs_walk_limit`` and a new pick
+     - ``cuckoo_regs_move_done``. Below ``MAX_WALK`` swaps, the entry's next ``MOVE`` takes the victim toward the way it did not leave. At ``MAX_WALK``, ``cuckoo_regs_walk_limit``, the walk ends and the entry is marked
 
 Notes:
 
-- The engine reads the stash flops a few cycles before its ``MOVE`` issues, and ops in flight can change the entry after that. This is safe because the ``MOVE`` carries the key it hashed and commits nothing when the entry no longer holds it.
-- The victim slot is a counter that advances with every issued ``MOVE``, across walks. The first ``MOVE`` of each walk takes the other way than the first ``MOVE`` of the walk before, so repeated walks of one entry do not keep evicting from one way.
+- The pick works from registered copies of the occupancy and the charges, so its logic starts at flops. An entry that emptied since is caught by the live occupancy in the pick cycle and is not picked. An entry seen empty loses its walk and its mark.
+- A marked entry is picked only while no unmarked entry is occupied and no ``MOVE`` is prepared. A tenant whose stash entries cannot be placed (its own connections fill both rows) then takes no move from the others and delays a new walk by one ``MOVE`` at most. While nothing else waits, its walks go on, so a walk that a later change in the table lets succeed is still found. The mark is cleared by a placement of the entry.
+- A new walk evicts from way 0 first. Creates fill way 0 first, so the victim goes on to its way-1 row, which is the emptier one. Repeated walks of marked entries start on alternate ways. In ct_isolation_v4_s129 this brought the moves per placement from 4.0 to 3.2, against walks that started on alternate ways.
+- The engine reads the stash flops a few cycles before its ``MOVE`` issues, and ops in flight can change the entry after that. This is safe because the ``MOVE`` carries the key it hashed and commits nothing when the entry no longer holds it. Walks of different entries meet in the same rows only through the pipeline, where every ``MOVE`` sees the commits of the ops ahead of it.
+- The victim slot is a counter that advances with every issued ``MOVE``, across walks.
 - The secret keys can be written only while every ``COUNT`` is 0, so they are stable while the stash holds a connection. A ``MOVE`` hashed under an old secret can still be waiting after its entry was deleted, and it commits as stale.
 - Moves need no tick or epochs of their own. The scheduler fills them at issue like any other op.
-- Under the maintenance share a move takes from nine to about 13 cycles, and only one walk runs. With creates offered as the specification's capacity target states, the first ``FULL`` came at loads from 0.958 to 0.967 (V4, 1,024 rows per way, four seeds). Creates offered at a high rate fall behind the engine once the load passes about 0.6, and a tenant whose two charged entries still wait then gets ``FULL``.
-- The round robin is per walk, not per move. A tenant whose stash entries cannot be placed (its own connections fill both of their rows) runs a walk of ``MAX_WALK`` moves at each of its turns, 300 to 400 cycles at the default, while a walk of another tenant is usually a few moves. Such a tenant takes most of the engine's time, and in the top-level isolation test the other tenants, creating at 0.17 keys per cycle, met ``FULL`` from a load of about 0.77. Skipping an entry whose last walk ended at ``MAX_WALK`` until a commit frees a slot in its rows would keep such a tenant from crowding out the others. It is not built.
+- With creates offered as the specification's capacity target states, the first ``FULL`` came at load 0.968 in ct_first_full_v4_s127 (8,192 rows per way, 108,043 moves, 1,753 walks ended at ``MAX_WALK``) and 0.966 in ct_first_full_v6_s128. Creates offered every cycle met it at 0.606 in ct_first_full_rate_v4_s156, since the stash drains only within the maintenance share.
+- In the isolation tests the tenants below their limits meet their first ``FULL`` at load 0.826 (ct_isolation_v4_s129, 15 such results) and 0.844 (ct_isolation_v6_s130, 3). The same tests with one walk at a time and a round robin per walk gave 0.738 (128) and 0.690 (143). The aggressor's marked entries took 3,837 of the 4,889 moves of the V4 run, all while no other entry was occupied. The rest comes from the other tenants' own creates, 0.16 per cycle, which from about load 0.8 need more moves than the maintenance share gives at ``MAINT_GAP`` 4 (3 in 16 cycles beside the scans), so the stash backs up to 10 to 18 entries before such a ``FULL``. With ``MAINT_GAP`` forced to 2 the same V4 run met none.
 
-The checker computes both rows of every offered ``MOVE`` with a bit-serial Toeplitz hash of the specification, wherever the secret has not changed since the hash was launched. It also checks one ``MOVE`` in flight at most, the handshake, that the outcome names the entry of the ``MOVE`` in flight, that after a swap below ``MAX_WALK`` the next ``MOVE`` takes the victim from the same entry toward the other way, that the walk limit pulses exactly at the ``MAX_WALK``-th swap, that picks go only to tenants with occupied entries and pass over none more than 15 times, and that no ``MOVE`` is offered more than three cycles after the stash last held an entry.
+The checker computes both rows of every offered ``MOVE`` with a bit-serial Toeplitz hash of the specification, wherever the secret has not changed since that ``MOVE``'s hash was launched. It also checks the handshake, that an entry is picked only with no ``MOVE`` of its own prepared or in flight, that every outcome comes exactly ``IssueToCommit`` cycles after its ``MOVE`` issued and names its entry, that after a swap below ``MAX_WALK`` the entry's next ``MOVE`` takes the victim toward the way it did not leave unless the entry has held something else since, that the walk limit pulses exactly at the ``MAX_WALK``-th swap of the entry's walk, that a marked entry is picked only while no unmarked entry is occupied and no ``MOVE`` is prepared, that every pick goes to the tenant charged with the picked entry and passes over a tenant with an entry to walk no more than 15 times, and that no ``MOVE`` is offered more than three cycles after the stash last held an entry.
 
 Track and stash
 ---------------

@@ -1,4 +1,4 @@
-// Cuckoo engine: walks that move stash connections into the table, one MOVE at a time.
+// Cuckoo engine: one walk per stash entry, picked move by move over the charged tenants.
 module pac_ct_cuckoo
   import pac_ct_pkg::*;
 #(
@@ -21,16 +21,9 @@ module pac_ct_cuckoo
 );
 
   localparam int WalkCountWidth = MaxWalkWidth + 1;
-
-  typedef enum logic [2:0] {
-    WalkPick    = 3'd0,  // next tenant by round robin
-    WalkSelect  = 3'd1,  // lowest entry of that tenant
-    WalkRestart = 3'd2,  // entry of a stale move, reread
-    WalkHash    = 3'd3,  // launch both hashes
-    WalkRows    = 3'd4,  // wait for the rows, offered as they come
-    WalkOffer   = 3'd5,  // MOVE still offered to the scheduler
-    WalkWait    = 3'd6   // MOVE in the pipeline
-  } walk_state_e;
+  localparam int Prepared = 2;  // MOVEs picked and not yet issued
+  localparam int PreparedWidth = $clog2(Prepared + 1);
+  localparam int PreparedIndexWidth = $clog2(Prepared);
 
   function automatic logic [StashIndexWidth-1:0] onehot_entry(
       input logic [StashEntries-1:0] onehot);
@@ -44,98 +37,169 @@ module pac_ct_cuckoo
     return index;
   endfunction
 
-  function automatic logic [TenantWidth-1:0] onehot_tenant(input logic [Tenants-1:0] onehot);
-    logic [TenantWidth-1:0] index;
-    index = '0;
-    for (int t = 0; t < Tenants; t++) begin
-      if (onehot[t]) begin
-        index = index | TenantWidth'(t);
-      end
-    end
-    return index;
-  endfunction
+  // STASH COPY
+  // The pick works from registered copies of the occupancy and the charges.
+  // An entry that emptied since is caught by the live occupancy at the pick.
+  logic [StashEntries-1:0]                  occupied_q;
+  logic [StashEntries-1:0][TenantWidth-1:0] charge_q;
 
-  // STATE
-  walk_state_e state_q;
-  logic [TenantWidth-1:0] tenant_q;
-  logic [StashIndexWidth-1:0] entry_q;
-  pac_ct_ckey_t walk_ckey_q;
-  logic [Ways-1:0][RowFieldWidth-1:0] rows_q;
-  logic victim_way_q;
-  logic [SlotWidth-1:0] victim_slot_q;
-  logic first_way_q;  // victim way of the next walk's first move
-  logic [WalkCountWidth-1:0] walk_moves_q;  // swaps so far in this walk
-
-  // TENANT PICK
-  logic [Tenants-1:0] tenant_present;
-  logic [Tenants-1:0] tenant_grant;
-  logic tenant_grant_valid;
-  logic pick;
-
-  always_comb begin
-    tenant_present = '0;
-    for (int e = 0; e < StashEntries; e++) begin
-      if (stash_cuckoo_occupied[e]) begin
-        tenant_present[stash_cuckoo_charge[e]] = 1'b1;
-      end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      occupied_q <= '0;
+      charge_q   <= '0;
+    end else begin
+      occupied_q <= stash_cuckoo_occupied;
+      charge_q   <= stash_cuckoo_charge;
     end
   end
 
-  assign pick = state_q == WalkPick && tenant_grant_valid;
+  // WALK STATE PER ENTRY
+  logic [ StashEntries-1:0]                     busy_q;  // MOVE picked, outcome not yet back
+  logic [ StashEntries-1:0]                     follow_q;  // next MOVE continues the walk
+  logic [ StashEntries-1:0]                     stuck_q;  // last walk ended at MAX_WALK
+  logic [ StashEntries-1:0]                     way_q;  // victim way of the next MOVE
+  logic [ StashEntries-1:0][WalkCountWidth-1:0] moves_q;  // swaps so far in the walk
+  logic                                         first_way_q;  // first victim way of a repeated walk
+
+  // PICK CONTROL
+  logic                                         move_start;  // an entry picked and its MOVE begun
+  logic [PreparedWidth-1:0]                     prepared_q;
+
+  // CANDIDATES
+  // Entries whose last walk ended at MAX_WALK are picked only while no other
+  // entry is occupied and no MOVE is prepared, so a tenant whose connections
+  // cannot be placed takes no moves from the others and delays a new walk by
+  // one MOVE at most.
+  logic [ StashEntries-1:0]                     fresh;
+  logic [ StashEntries-1:0]                     candidate;
+
+  assign fresh = occupied_q & ~stuck_q;
+  assign candidate = (|fresh ? fresh : occupied_q & {StashEntries{prepared_q == '0}}) & ~busy_q;
+
+  // TENANT PICK
+  logic [Tenants-1:0][StashEntries-1:0] charged_to;
+  logic [Tenants-1:0]                   tenant_request;
+  logic [Tenants-1:0]                   tenant_grant;
+  logic                                 tenant_grant_valid;
+
+  always_comb begin
+    for (int t = 0; t < Tenants; t++) begin
+      for (int e = 0; e < StashEntries; e++) begin
+        charged_to[t][e] = charge_q[e] == TenantWidth'(t);
+      end
+      tenant_request[t] = |(candidate & charged_to[t]);
+    end
+  end
 
   pac_rr_arbiter #(
       .N(Tenants)
   ) u_tenant_arbiter (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (tenant_present),
-      .advance    (pick),
+      .request    (tenant_request),
+      .advance    (move_start),
       .grant      (tenant_grant),
       .grant_valid(tenant_grant_valid)
   );
 
-  // ENTRY SELECT
-  logic         [StashEntries-1:0] entry_match;
-  logic         [StashEntries-1:0] entry_lowest;
-  logic                            entry_found;
-  pac_ct_ckey_t                    entry_ckey;
+  // ENTRY PICK
+  logic [StashEntries-1:0] entry_request;
+  logic [StashEntries-1:0] pick_entry;
+  logic                    pick_valid;
+  logic                    pick_occupied;
 
   always_comb begin
     for (int e = 0; e < StashEntries; e++) begin
-      entry_match[e] = stash_cuckoo_occupied[e] && stash_cuckoo_charge[e] == tenant_q;
+      entry_request[e] = 1'b0;
+      for (int t = 0; t < Tenants; t++) begin
+        entry_request[e] = entry_request[e] | (tenant_grant[t] & charged_to[t][e]);
+      end
+      entry_request[e] = entry_request[e] & candidate[e];
     end
   end
 
-  assign entry_lowest = entry_match & (~entry_match + StashEntries'(1));
-  assign entry_found  = |entry_match;
+  pac_rr_arbiter #(
+      .N(StashEntries)
+  ) u_entry_arbiter (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (entry_request),
+      .advance    (move_start),
+      .grant      (pick_entry),
+      .grant_valid(pick_valid)
+  );
+
+  assign pick_occupied = |(pick_entry & stash_cuckoo_occupied);
+  assign move_start = tenant_grant_valid && pick_valid && pick_occupied &&
+      prepared_q != PreparedWidth'(Prepared);
+
+  // PICKED ENTRY
+  // A new walk evicts from way 0 first. Creates fill way 0 first, so the
+  // victim goes on to its way-1 row, the emptier one. Repeated walks of an
+  // entry whose walk ended at MAX_WALK start on alternate ways.
+  logic                               pick_follow;
+  logic                               pick_stuck;
+  logic                               pick_way;
+  logic         [StashIndexWidth-1:0] pick_index;
+  pac_ct_ckey_t                       pick_ckey;
+
+  assign pick_follow = |(pick_entry & follow_q);
+  assign pick_stuck  = |(pick_entry & stuck_q);
+  assign pick_way    = pick_follow ? |(pick_entry & way_q) : pick_stuck && first_way_q;
+  assign pick_index  = onehot_entry(pick_entry);
 
   always_comb begin
-    entry_ckey = '0;
+    pick_ckey = '0;
     for (int e = 0; e < StashEntries; e++) begin
-      entry_ckey = pac_ct_ckey_t
-          '(entry_ckey | ({$bits(pac_ct_ckey_t) {entry_lowest[e]}} & stash_cuckoo_ckey[e]));
+      pick_ckey = pac_ct_ckey_t
+          '(pick_ckey | ({$bits(pac_ct_ckey_t) {pick_entry[e]}} & stash_cuckoo_ckey[e]));
     end
   end
 
-  // RESTART
-  logic restart_found;
+  // PREPARED MOVES
+  // A MOVE takes a queue place at its pick, its hash one cycle later and its
+  // rows two cycles after that. Places are filled and offered in pick order.
+  pac_ct_ckey_t [          Prepared-1:0]                                         queue_ckey_q;
+  logic         [          Prepared-1:0][StashIndexWidth-1:0]                    queue_entry_q;
+  logic         [          Prepared-1:0]                                         queue_way_q;
+  logic         [          Prepared-1:0][           Ways-1:0][RowFieldWidth-1:0] queue_rows_q;
+  logic         [          Prepared-1:0]                                         queue_hashed_q;
+  logic         [PreparedIndexWidth-1:0]                                         queue_write_q;
+  logic         [PreparedIndexWidth-1:0]                                         queue_fill_q;
+  logic         [PreparedIndexWidth-1:0]                                         queue_read_q;
+  logic                                                                          move_issue;
 
-  assign restart_found = stash_cuckoo_occupied[entry_q];
+  always_ff @(posedge clk) begin
+    if (move_start) begin
+      queue_ckey_q[queue_write_q]  <= pick_ckey;
+      queue_entry_q[queue_write_q] <= pick_index;
+      queue_way_q[queue_write_q]   <= pick_way;
+    end
+  end
 
   // HASHES
-  // A victim's hash is launched in the cycle its outcome arrives, straight from
-  // the outcome port, and the rows are offered in the cycle they come out.
-  logic                                       follow_victim;
-  logic                                       hash_launch;
-  pac_ct_ckey_t                               hash_ckey;
-  logic                                       rows_ready;
-  logic         [Ways-1:0]                    hash_out_valid;
-  logic         [Ways-1:0][    HashWidth-1:0] hash_out;
-  logic         [Ways-1:0][RowFieldWidth-1:0] hash_rows;
+  logic                                                     launch_q;
+  logic         [PreparedIndexWidth-1:0]                    launch_index_q;
+  logic         [              Ways-1:0]                    hash_out_valid;
+  logic         [              Ways-1:0][    HashWidth-1:0] hash_out;
+  logic         [              Ways-1:0][RowFieldWidth-1:0] hash_rows;
+  logic                                                     hash_launch;
+  pac_ct_ckey_t                                             hash_ckey;
+  logic                                                     rows_ready;
 
-  assign hash_launch = state_q == WalkHash || follow_victim;
-  assign hash_ckey   = follow_victim ? track_cuckoo_move_cc0.victim_ckey : walk_ckey_q;
-  assign rows_ready  = state_q == WalkRows && (&hash_out_valid);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      launch_q       <= 1'b0;
+      launch_index_q <= '0;
+    end else begin
+      launch_q       <= move_start;
+      launch_index_q <= queue_write_q;
+    end
+  end
+
+  assign hash_launch = launch_q;
+  assign hash_ckey   = queue_ckey_q[launch_index_q];
+  assign rows_ready  = &hash_out_valid;
 
   for (genvar w = 0; w < Ways; w++) begin : g_hash
     pac_ct_hash u_hash (
@@ -151,127 +215,45 @@ module pac_ct_cuckoo
     assign hash_rows[w] = RowFieldWidth'(hash_out[w] & HashWidth'(ROWS_PER_WAY - 1));
   end
 
-  // OUTCOME
-  logic outcome;
-  logic outcome_stale;
-  logic outcome_swapped;
-  logic walk_at_limit;
-
-  assign outcome         = track_cuckoo_move_valid_cc0;
-  assign outcome_stale   = outcome && track_cuckoo_move_cc0.outcome == MoveStale;
-  assign outcome_swapped = outcome && track_cuckoo_move_cc0.outcome == MoveSwapped;
-  assign walk_at_limit   = walk_moves_q + 1'b1 >= WalkCountWidth'(regs_max_walk);
-
-  // WALK CONTROL
-  walk_state_e state_next;
-  logic        start_walk;
-
-  always_comb begin
-    state_next    = state_q;
-    start_walk    = 1'b0;
-    follow_victim = 1'b0;
-    case (state_q)
-      WalkPick: begin
-        if (tenant_grant_valid) begin
-          state_next = WalkSelect;
-        end
-      end
-      WalkSelect: begin
-        start_walk = entry_found;
-        state_next = entry_found ? WalkHash : WalkPick;
-      end
-      WalkRestart: begin
-        start_walk = restart_found;
-        state_next = restart_found ? WalkHash : WalkPick;
-      end
-      WalkHash: begin
-        state_next = WalkRows;
-      end
-      WalkRows: begin
-        if (rows_ready) begin
-          state_next = sched_cuckoo_move_ready ? WalkWait : WalkOffer;
-        end
-      end
-      WalkOffer: begin
-        if (sched_cuckoo_move_ready) begin
-          state_next = WalkWait;
-        end
-      end
-      WalkWait: begin
-        if (outcome_stale) begin
-          state_next = WalkRestart;
-        end else if (outcome_swapped && !walk_at_limit) begin
-          follow_victim = 1'b1;
-          state_next    = WalkRows;
-        end else if (outcome) begin
-          state_next = WalkPick;
-        end
-      end
-      default: begin
-        state_next = WalkPick;
-      end
-    endcase
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_q <= WalkPick;
-    end else begin
-      state_q <= state_next;
-    end
-  end
-
-  // WALK REGISTERS
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tenant_q <= '0;
-    end else if (pick) begin
-      tenant_q <= onehot_tenant(tenant_grant);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      entry_q <= '0;
-    end else if (state_q == WalkSelect && entry_found) begin
-      entry_q <= onehot_entry(entry_lowest);
-    end else if (follow_victim) begin
-      entry_q <= track_cuckoo_move_cc0.stash_index;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state_q == WalkSelect && entry_found) begin
-      walk_ckey_q <= entry_ckey;
-    end else if (state_q == WalkRestart && restart_found) begin
-      walk_ckey_q <= stash_cuckoo_ckey[entry_q];
-    end else if (follow_victim) begin
-      walk_ckey_q <= track_cuckoo_move_cc0.victim_ckey;
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (rows_ready) begin
-      rows_q <= hash_rows;
+      queue_rows_q[queue_fill_q] <= hash_rows;
     end
   end
 
-  // The ways alternate along a walk, so a victim is next offered the way it did
-  // not leave. The first move of each walk starts on the other way than the last.
+  // OFFER
+  // The head is offered in the cycle its rows come out, then from the queue.
+  logic head_filling;
+
+  assign head_filling = rows_ready && queue_fill_q == queue_read_q;
+  assign cuckoo_sched_move_valid = queue_hashed_q[queue_read_q] || head_filling;
+  assign move_issue = cuckoo_sched_move_valid && sched_cuckoo_move_ready;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      victim_way_q <= 1'b0;
-      first_way_q  <= 1'b0;
-      walk_moves_q <= '0;
-    end else if (start_walk) begin
-      victim_way_q <= first_way_q;
-      first_way_q  <= !first_way_q;
-      walk_moves_q <= '0;
-    end else if (follow_victim) begin
-      victim_way_q <= !track_cuckoo_move_cc0.victim_way;
-      walk_moves_q <= walk_moves_q + 1'b1;
+      queue_write_q  <= '0;
+      queue_fill_q   <= '0;
+      queue_read_q   <= '0;
+      queue_hashed_q <= '0;
+      prepared_q     <= '0;
+    end else begin
+      if (move_start) begin
+        queue_write_q <= queue_write_q + 1'b1;
+      end
+      if (rows_ready) begin
+        queue_fill_q <= queue_fill_q + 1'b1;
+        queue_hashed_q[queue_fill_q] <= 1'b1;
+      end
+      if (move_issue) begin
+        queue_read_q <= queue_read_q + 1'b1;
+        queue_hashed_q[queue_read_q] <= 1'b0;
+      end
+      prepared_q <= prepared_q + PreparedWidth'(move_start) - PreparedWidth'(move_issue);
     end
   end
+
+  // MOVE OP
+  logic [SlotWidth-1:0] victim_slot_q;  // advances with every issued MOVE
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -281,21 +263,94 @@ module pac_ct_cuckoo
     end
   end
 
-  // MOVE OP
   always_comb begin
     cuckoo_sched_move_op             = '0;
     cuckoo_sched_move_op.kind        = OpMove;
-    cuckoo_sched_move_op.ckey        = walk_ckey_q;
-    cuckoo_sched_move_op.row         = state_q == WalkOffer ? rows_q : hash_rows;
-    cuckoo_sched_move_op.stash_index = entry_q;
-    cuckoo_sched_move_op.victim_way  = victim_way_q;
+    cuckoo_sched_move_op.ckey        = queue_ckey_q[queue_read_q];
+    cuckoo_sched_move_op.row         = head_filling ? hash_rows : queue_rows_q[queue_read_q];
+    cuckoo_sched_move_op.stash_index = queue_entry_q[queue_read_q];
+    cuckoo_sched_move_op.victim_way  = queue_way_q[queue_read_q];
     cuckoo_sched_move_op.victim_slot = victim_slot_q;
   end
 
-  assign cuckoo_sched_move_valid = state_q == WalkOffer || rows_ready;
+  // OUTCOME
+  logic                       outcome;
+  logic                       outcome_stale;
+  logic                       outcome_placed;
+  logic                       outcome_swapped;
+  logic [StashIndexWidth-1:0] outcome_entry;
+  logic [ WalkCountWidth-1:0] outcome_moves;
+  logic                       walk_at_limit;
+  logic [   StashEntries-1:0] entry_at_limit;
+
+  assign outcome         = track_cuckoo_move_valid_cc0;
+  assign outcome_stale   = outcome && track_cuckoo_move_cc0.outcome == MoveStale;
+  assign outcome_placed  = outcome && track_cuckoo_move_cc0.outcome == MovePlaced;
+  assign outcome_swapped = outcome && track_cuckoo_move_cc0.outcome == MoveSwapped;
+  assign outcome_entry   = track_cuckoo_move_cc0.stash_index;
+  assign outcome_moves   = moves_q[outcome_entry];
+  assign walk_at_limit   = entry_at_limit[outcome_entry];
+
+  // Each entry compares its own count, so that the outcome port only selects.
+  always_comb begin
+    for (int e = 0; e < StashEntries; e++) begin
+      entry_at_limit[e] = moves_q[e] + 1'b1 >= WalkCountWidth'(regs_max_walk);
+    end
+  end
+
+  // WALK UPDATES
+  // An entry seen empty ends its walk and loses its MAX_WALK mark, since a
+  // connection placed there later is a new one.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q      <= '0;
+      follow_q    <= '0;
+      stuck_q     <= '0;
+      way_q       <= '0;
+      moves_q     <= '0;
+      first_way_q <= 1'b0;
+    end else begin
+      if (move_start && !pick_follow && pick_stuck) begin
+        first_way_q <= !first_way_q;
+      end
+      for (int e = 0; e < StashEntries; e++) begin
+        if (move_start && pick_entry[e]) begin
+          busy_q[e] <= 1'b1;
+          if (!follow_q[e]) begin
+            moves_q[e] <= '0;
+          end
+        end
+        if (outcome && outcome_entry == StashIndexWidth'(e)) begin
+          busy_q[e] <= 1'b0;
+          if (outcome_swapped && !walk_at_limit) begin
+            follow_q[e] <= 1'b1;
+            way_q[e]    <= !track_cuckoo_move_cc0.victim_way;
+            moves_q[e]  <= outcome_moves + 1'b1;
+          end else begin
+            follow_q[e] <= 1'b0;
+          end
+          if (outcome_swapped && walk_at_limit) begin
+            stuck_q[e] <= 1'b1;
+          end else if (outcome_placed) begin
+            stuck_q[e] <= 1'b0;
+          end
+        end
+        if (!occupied_q[e]) begin
+          follow_q[e] <= 1'b0;
+          stuck_q[e]  <= 1'b0;
+          moves_q[e]  <= '0;
+        end
+      end
+    end
+  end
+
+  // The victim's key is read again from its stash entry at its pick.
+  pac_ct_ckey_t unused_victim_ckey;
+
+  assign unused_victim_ckey = track_cuckoo_move_cc0.victim_ckey;
 
   // COUNTER PULSES
-  assign cuckoo_regs_move_done   = outcome && !outcome_stale;
-  assign cuckoo_regs_walk_limit  = outcome_swapped && walk_at_limit;
+  assign cuckoo_regs_move_done = outcome && !outcome_stale;
+  assign cuckoo_regs_walk_limit = outcome_swapped && walk_at_limit;
 
 endmodule
