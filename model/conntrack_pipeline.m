@@ -13,6 +13,8 @@ const
   STATES: 3;
   MAX_WALK: 2;
   IN_FLIGHT: 4;             -- ops in CR1 to CC0 before issue stops
+  LOOKUPS: true;            -- key ops with the create bit clear
+  DELETES: true;            -- mailbox DELETE
   LAYOUT: 0;                -- key to row map, see hash_row
   START: 0;                 -- 0 empty table, 1 a stashed key with a pending walk
   CHECK_DRAIN: true;
@@ -683,13 +685,12 @@ begin
       endif;
     endif;
 
-    if c.kind = Scan then
-      track_pass(c);
-    endif;
-
     for k: key_t do
       if marked[k] & !has_entry(k, true) then marked[k] := false; endif;
     endfor;
+    if c.kind = Scan then
+      track_pass(c);
+    endif;
   endif;
 
   -- Shift, and the op issued and read in this cycle enters CR1
@@ -743,9 +744,8 @@ end;
 ruleset k: key_t do
 
   rule "cycle with a lookup issued"
-    room()
+    LOOKUPS & room()
   ==>
-  var o: op_t;
   begin
     cycle(key_op(Lookup, k));
   end;
@@ -753,15 +753,13 @@ ruleset k: key_t do
   rule "cycle with a create issued"
     room()
   ==>
-  var o: op_t;
   begin
     cycle(key_op(Create, k));
   end;
 
   rule "cycle with a delete issued"
-    room()
+    DELETES & room()
   ==>
-  var o: op_t;
   begin
     cycle(key_op(Delete, k));
   end;

@@ -45,6 +45,53 @@ model_source_pipeline_poll_pending := model/pipeline.m
 model_set_pipeline_poll_pending := POLL_PENDING=true
 model_expect_pipeline_poll_pending := software and the engine agree on the active epoch when software is quiet
 
+# Connection tracker op pipeline
+ct_small := KEYS=2 SLOTS=1 LIMIT=1
+ct_shared_row := KEYS=2 SLOTS=2 LIMIT=2 IN_FLIGHT=2 QUEUE=3 CHECK_DRAIN=false
+ct_stash := KEYS=3 SLOTS=1 LIMIT=3 IN_FLIGHT=2 QUEUE=3 STATES=1 LOOKUPS=false MAX_WALK=1 CHECK_DRAIN=false
+ct_two_rows := ROWS=2 LAYOUT=1 START=1 KEYS=3 SLOTS=1 LIMIT=3 IN_FLIGHT=2 QUEUE=3 STATES=1 LOOKUPS=false DELETES=false CHECK_DRAIN=false
+ct_stashed_walk := ROWS=2 LAYOUT=2 START=1 KEYS=4 SLOTS=1 LIMIT=4 IN_FLIGHT=2 QUEUE=3 STATES=1 LOOKUPS=false
+
+model_source_conntrack := model/conntrack_pipeline.m
+model_set_conntrack := $(ct_small)
+model_expect_conntrack := pass
+
+model_source_conntrack_shared_row := model/conntrack_pipeline.m
+model_set_conntrack_shared_row := $(ct_shared_row)
+model_expect_conntrack_shared_row := pass
+
+model_source_conntrack_stash := model/conntrack_pipeline.m
+model_set_conntrack_stash := $(ct_stash)
+model_expect_conntrack_stash := pass
+
+model_source_conntrack_two_rows := model/conntrack_pipeline.m
+model_set_conntrack_two_rows := $(ct_two_rows)
+model_expect_conntrack_two_rows := pass
+
+model_source_conntrack_queue_at_merge := model/conntrack_pipeline.m
+model_set_conntrack_queue_at_merge := $(ct_small) QUEUE_AT_MERGE=true
+model_expect_conntrack_queue_at_merge := no lost or reordered state update
+
+model_source_conntrack_decide_unforwarded := model/conntrack_pipeline.m
+model_set_conntrack_decide_unforwarded := $(ct_small) DECIDE_UNFORWARDED=true
+model_expect_conntrack_decide_unforwarded := no lost or reordered state update
+
+model_source_conntrack_stash_unforwarded := model/conntrack_pipeline.m
+model_set_conntrack_stash_unforwarded := $(ct_stash) STASH_UNFORWARDED=true
+model_expect_conntrack_stash_unforwarded := no lost or reordered state update
+
+model_source_conntrack_move_unchecked := model/conntrack_pipeline.m
+model_set_conntrack_move_unchecked := $(ct_stashed_walk) MOVE_UNCHECKED=true
+model_expect_conntrack_move_unchecked := no lost connection
+
+model_source_conntrack_move_carries_dead := model/conntrack_pipeline.m
+model_set_conntrack_move_carries_dead := $(ct_two_rows) MOVE_CARRIES_DEAD=true
+model_expect_conntrack_move_carries_dead := a dead entry is removed within one scan pass
+
+model_source_conntrack_create_beside_dead := model/conntrack_pipeline.m
+model_set_conntrack_create_beside_dead := KEYS=2 SLOTS=1 LIMIT=2 CREATE_BESIDE_DEAD=true
+model_expect_conntrack_create_beside_dead := at most one entry per key
+
 # $(call model_run,RUN)
 define model_run
 set -e; \
@@ -97,3 +144,13 @@ model: model-tool
 	@$(call model_run,pipeline_count_lag)
 	@$(call model_run,pipeline_inplace_chained)
 	@$(call model_run,pipeline_poll_pending)
+	@$(call model_run,conntrack)
+	@$(call model_run,conntrack_shared_row)
+	@$(call model_run,conntrack_stash)
+	@$(call model_run,conntrack_two_rows)
+	@$(call model_run,conntrack_queue_at_merge)
+	@$(call model_run,conntrack_decide_unforwarded)
+	@$(call model_run,conntrack_stash_unforwarded)
+	@$(call model_run,conntrack_move_unchecked)
+	@$(call model_run,conntrack_move_carries_dead)
+	@$(call model_run,conntrack_create_beside_dead)
