@@ -419,7 +419,8 @@ begin
       o.status := Removed;
 
     else
-      -- Rows of the key the engine hashed: a free slot, then a dead one
+      -- A free slot of the rows of the key the engine hashed, else the
+      -- victim, whose slot is free if it is dead
       placed := false;
       for w: way_t do
         for s: slot_t do
@@ -428,16 +429,11 @@ begin
           endif;
         endfor;
       endfor;
-      if !MOVE_CARRIES_DEAD then
-        for w: way_t do
-          for s: slot_t do
-            if !placed & dead_for(o, o.image[w][s]) then
-              placed := true; fw := w; fs := s;
-              o.delta := -1;
-              o.events := 1;
-            endif;
-          endfor;
-        endfor;
+      if !placed & !MOVE_CARRIES_DEAD
+         & dead_for(o, o.image[o.victim_way][o.victim_slot]) then
+        placed := true; fw := o.victim_way; fs := o.victim_slot;
+        o.delta := -1;
+        o.events := 1;
       endif;
 
       o.stash_write := true;

@@ -47,7 +47,7 @@ model_expect_pipeline_poll_pending := software and the engine agree on the activ
 
 # Connection tracker op pipeline
 ct_small := KEYS=2 SLOTS=1 LIMIT=1
-ct_shared_row := KEYS=2 SLOTS=2 LIMIT=2 IN_FLIGHT=2 QUEUE=3 CHECK_DRAIN=false
+ct_shared_row := KEYS=2 SLOTS=2 LIMIT=2 IN_FLIGHT=3 QUEUE=4 CHECK_DRAIN=false
 ct_stash := KEYS=3 SLOTS=1 LIMIT=3 IN_FLIGHT=2 QUEUE=3 STATES=1 LOOKUPS=false MAX_WALK=1 CHECK_DRAIN=false
 ct_two_rows := ROWS=2 LAYOUT=1 START=1 KEYS=3 SLOTS=1 LIMIT=3 IN_FLIGHT=2 QUEUE=3 STATES=1 LOOKUPS=false DELETES=false CHECK_DRAIN=false
 ct_stashed_walk := ROWS=2 LAYOUT=2 START=1 KEYS=4 SLOTS=1 LIMIT=4 IN_FLIGHT=2 QUEUE=3 STATES=1 LOOKUPS=false
