@@ -169,6 +169,7 @@ Notes:
 - The scan bound holds as follows. Let the scan become valid in cycle v. From v + 8 no other op reserves events. The ops issued before then leave the in-flight sums by v + 17 and put their events into the staging by the end of v + 14, and the staging drains one entry per cycle from then on, so our copy of the free count shows at least nine from v + 25 and the scan fits. The round robin lets at most two other maintenance ops ahead of it, and maintenance slots come at most ``MAINT_GAP`` cycles apart, so it issues by v + 24 + 3 * ``MAINT_GAP``. That is within the specification's ``4 * MAINT_GAP + 32`` cycles with ``MAINT_GAP + 8`` cycles to spare. The bound assumes that the event staging drains one entry per cycle and that a write queue drains when nothing issues.
 - Keys lose slots only to maintenance within the share, to a missing room, and to the hold, which lasts at most from v + 8 until the scan issues, once per scan.
 - ``sched_aging_flush_valid_cs0`` is combinational in the issue cycle. The ``FLUSH`` op itself carries the old epochs.
+- Synthesized alone at the slow corner with the unit constraints, the scheduler is 1,077 cells (292 registers) in V4 and meets 450 MHz with 62 ps to spare by the synthesis estimate. Its longest path runs from ``table_clear_busy`` through the requests to ``sched_ingress_key_ready``.
 - The ready outputs depend on the valids of all four sources, so no source may make its valid depend on its ready.
 
 The checker counts the ops in flight from the CR0 register over exactly ``IssueToCommit`` cycles and checks every issue against the rooms the counts need. It checks one op per cycle, that every source holds its valid and op until ready, the CR0 op with the tick and epochs of its issue cycle, the flush pulse, the maintenance share, that maintenance takes an open slot ahead of a key, that no slot is left idle when a source could issue, the round robin (a maintenance source that could issue throughout is passed over at most twice), that no op reserving events issues while a scan has waited eight cycles, and the scan bound of ``4 * MAINT_GAP + 32`` cycles, against the largest ``MAINT_GAP`` seen while the scan waits.
@@ -199,6 +200,7 @@ Notes:
 - The victim slot is a counter that advances with every issued ``MOVE``, across walks.
 - The secret keys can be written only while every ``COUNT`` is 0, so they are stable while the stash holds a connection. A ``MOVE`` hashed under an old secret can still be waiting after its entry was deleted, and it commits as stale.
 - Moves need no tick or epochs of their own. The scheduler fills them at issue like any other op.
+- Synthesized alone in the same way, the engine with its two hashes is 11,832 cells (1,093 registers) in V4 at 8,192 rows per way and 23,270 cells (1,745 registers) in V6 at 4,096. Both meet 450 MHz by the synthesis estimate, with 0 ps and 3 ps to spare after area recovery. The latest path runs from the entry index of the outcome port through the select of that entry's walk limit to ``cuckoo_regs_walk_limit``, port to port, so each entry compares its own swap count with ``MAX_WALK`` ahead of the select.
 - With creates offered as the specification's capacity target states, the first ``FULL`` came at load 0.968 in ct_first_full_v4_s127 (8,192 rows per way, 108,043 moves, 1,753 walks ended at ``MAX_WALK``) and 0.966 in ct_first_full_v6_s128. Creates offered every cycle met it at 0.606 in ct_first_full_rate_v4_s156, since the stash drains only within the maintenance share.
 - In the isolation tests the tenants below their limits meet their first ``FULL`` at load 0.826 (ct_isolation_v4_s129, 15 such results) and 0.844 (ct_isolation_v6_s130, 3). The same tests with one walk at a time and a round robin per walk gave 0.738 (128) and 0.690 (143). The aggressor's marked entries took 3,837 of the 4,889 moves of the V4 run, all while no other entry was occupied. The rest comes from the other tenants' own creates, 0.16 per cycle, which from about load 0.8 need more moves than the maintenance share gives at ``MAINT_GAP`` 4 (3 in 16 cycles beside the scans), so the stash backs up to 10 to 18 entries before such a ``FULL``. With ``MAINT_GAP`` forced to 2 the same V4 run met none.
 

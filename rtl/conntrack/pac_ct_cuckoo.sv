@@ -21,7 +21,7 @@ module pac_ct_cuckoo
 );
 
   localparam int WalkCountWidth = MaxWalkWidth + 1;
-  localparam int Prepared = 2;  // MOVEs picked and not yet issued
+  localparam int Prepared = 2;  // MOVEs picked and not yet issued, a power of two
   localparam int PreparedWidth = $clog2(Prepared + 1);
   localparam int PreparedIndexWidth = $clog2(Prepared);
 
