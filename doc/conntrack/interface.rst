@@ -260,7 +260,7 @@ A connection lives in exactly one place: a slot of its row in way 0, a slot of i
 
 and otherwise gets ``FULL``. A slot or stash entry is free when it holds no connection. Dead connections of other keys occupy their slots until they are removed.
 
-Each stash entry is charged to the tenant whose create placed a connection there. A tenant may hold at most two charged entries. The stash has 32 entries, so a tenant below two always finds one free. The cuckoo engine moves stash entries into the table in the background. A move takes a stash connection E into a free slot of one of its rows, or swaps it with a connection V of one of its rows, and V then takes E's stash entry and its charge. The engine serves the charged tenants round robin, one move at a time, and ends a walk on a free slot or after ``MAX_WALK`` moves. A stash entry whose last walk ended after ``MAX_WALK`` moves is walked again only while no other stash entry is occupied. A move never changes a connection's state, stamp, tenant count or the outcome of any key, but it can free stash entries and so turn a later ``FULL`` into ``NEW``. A move that meets a dead connection removes it, with its event.
+Each stash entry is charged to the tenant whose create placed a connection there. A tenant may hold at most two charged entries. The stash has 32 entries, so a tenant below two always finds one free. The cuckoo engine moves stash entries into the table in the background. A move takes a stash connection E into a free slot of one of its rows, or swaps it with a connection V of one of its rows, and V then takes E's stash entry and its charge. The engine serves the charged tenants round robin, one move at a time, and ends a walk on a free slot or after ``MAX_WALK`` moves. A stash entry whose last walk ended after ``MAX_WALK`` moves is walked again only while every occupied stash entry is such an entry. A move never changes a connection's state, stamp, tenant count or the outcome of any key, but it can free stash entries and so turn a later ``FULL`` into ``NEW``. A move that meets a dead connection removes it, with its event.
 
 Statuses
 ~~~~~~~~
