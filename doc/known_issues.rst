@@ -6,7 +6,7 @@ Each entry has one line and its reason. Failing tests are also listed in ``dv/te
 Failing tests
 -------------
 
-No test is known to fail.
+No test of the engine is known to fail. Two tests of the connection tracker fail, ``ct_isolation_v4_s129`` and ``ct_isolation_v6_s130``, as listed under `Connection tracker`_.
 
 Missed targets and limits
 -------------------------
@@ -23,6 +23,27 @@ Missed targets and limits
 - The formal proofs of the key-buffer lists are bounded to 5 cycles, because k-induction did not close within the time-out. Within 5 cycles no freed key-buffer entry is reused.
 - The admission rules of the key buffer are proved only at the proof size, and there the counts they rest on and the shared pool only to 5 cycles from reset, because their k-induction did not close in 11 and 8 minutes. Beyond that the rules are checked in simulation only.
 - Verilator's line coverage counts procedural code and the arms of ``?:`` only, so logic written as plain continuous assignments is not measured by ``make coverage``. The cover points inside the engine are built only for coverage, so the simulator never evaluates them.
+
+Connection tracker
+------------------
+
+The tracker's failing tests are listed in ``dv/tests/known_failing.txt`` with the engine's.
+
+- ``ct_isolation_v4_s129`` and ``ct_isolation_v6_s130`` fail: beside a tenant creating past its limit and stash cap, the other tenants, creating at about 0.17 keys per cycle in all, get ``FULL`` from a table load of 0.826 (V4, 15 results) and 0.844 (V6, 3 results), where the specification's target allows none below 0.95. The stash is drained only by cuckoo moves within the maintenance share, so when several of a tenant's creates meet two full rows faster than the walks place its two charged stash entries, its next such create gets ``FULL``. The first design of the cuckoo engine (one walk at a time, a round robin per walk) met the first such ``FULL`` at 0.738 and 0.690. This is the second (a walk per stash entry, a round robin per move, walks that ended at ``MAX_WALK`` put last), and the miss is listed with its figure. With ``MAINT_GAP`` 2 the same V4 run met none.
+- Creates offered at one per cycle meet the first ``FULL`` at a load of 0.606 (V4) and 0.692 (V6), measured by ``ct_first_full_rate_*``. The specification's capacity target applies to creates paced as its "Performance" section states, which ``ct_first_full_*`` meets.
+- The tracker has no formal proof, no coverage measurement and no layout yet. Its bound checkers run in every simulation.
+- Full-size synthesis of the tracker (``make synth``) meets 450 MHz by the layout estimate with 11 ps to spare on its worst path, in the track unit (210,779 cells). The tracker is past 40,000 cells and has not been laid out.
+- ``pac_ram_sp`` selects the bank's output with a one-entry index when a bank is one macro deep (the V4 default size), which the elaboration check warns about as a read past the end (SV-276). The select only ever loads 0.
+- The write queues of the table hold 16 whole rows per way in flops, most of the table's registers (16,768 flop bits in V4 and 41,344 in V6).
+- A key taken before ``ENABLE`` falls can still create a connection, and the ``HASH_KEY`` rule reads the tenant counts one cycle old, so software must wait for the results of every key it sent before it writes a secret key, as the specification states.
+
+Tracker testbench limits
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+- The reference model accepts ``FULL`` for a create whenever both of its rows could be full of connections that hash to them, which is almost always true above about 70% load, so ``FULL`` is bounded only by the capacity and isolation tests that count it.
+- The top-level testbench cannot check that a ``NEW`` had room, the exact stash occupancy under moves, or the order of the events within one scan. The track unit testbench (``ct_track_*``) checks those against its own serial model of rows and stash.
+- The testbench keeps running after a bound checker's error, so a run in which unknown values stay in the pipeline prints an error every cycle until the runner's time-out, which is no pass.
+- ``ct_victim_slots_v4_s176`` checks the victim-slot sequence of the design notes at the ``MOVE`` port inside the block, not against the reference model, which holds no placement.
 
 Not built yet
 -------------

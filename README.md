@@ -2,7 +2,7 @@
 
 Potomac-ACL is a 16-tenant 5-tuple ACL classification engine for a 200 Gb/s multi-tenant edge-firewall chip. Each key makes one or more passes through a single in-order pipeline, one hash-partitioned bucket pass per cycle at a 450 MHz target on ASAP7. The first match by priority wins, results leave in per-source order, and rules are updated without stopping lookups. The V4 and V6 variants are built from one source.
 
-This is release 1.0. Every feature below is built and tested, every unit is laid out, and no data corruption or hang is known. The targets it misses are listed in `doc/known_issues.rst`.
+This is release 1.0 of the engine. Every feature below is built and tested, every unit is laid out, and no data corruption or hang is known. The targets it misses are listed in `doc/known_issues.rst`. Beside it, the repository holds the first companion block, the connection tracker described under [Connection tracker](#connection-tracker), which is built and tested but not yet laid out.
 
 ```
  key x4 --> ingress --> key buffer (128 entries, per-tenant lists) --> pass scheduler (WDRR, update share)
@@ -33,12 +33,12 @@ The interface is specified in `doc/interface.rst` and the design in `doc/design.
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | RTL, file lists `pac_v4.f` and `pac_v6.f`, macro simulation models, bound checkers, lint waivers |
-| `dv/` | Unit testbenches, the top-level testbench, test lists and cases, planted faults, the coverage set and cover points |
+| `rtl/` | Engine RTL, file lists `pac_v4.f` and `pac_v6.f`, macro simulation models, bound checkers, lint waivers, and the tracker's RTL, file lists and checkers in `rtl/conntrack/` |
+| `dv/` | Unit testbenches, the top-level testbenches (the tracker's in `dv/conntrack/`), test lists and cases, planted faults, the coverage set and cover points |
 | `formal/` | Proof harnesses and the `formal` target |
-| `model/` | Protocol models |
+| `model/` | Protocol models of the engine and the tracker's pipeline model |
 | `syn/` | Timing constraints, layout configuration and the layout report check |
-| `sw/` | Register header |
+| `sw/` | Register headers |
 | `tools/` | Commands and versions of the simulator, synthesis and the other tools, see `tools/README.rst` |
 
 ## Running
@@ -46,10 +46,10 @@ The interface is specified in `doc/interface.rst` and the design in `doc/design.
 `make lint test elab` is the test command. `.ci/run` installs what it needs and runs `make lint elab formal mutants test coverage`:
 
 - `formal` runs SymbiYosys at the proof size (`formal/`). It proves the scheduler's service bound for every weight, the reorder buffer's order and progress, and the key budget's headroom sums and admission order by k-induction, and the key-buffer lists and the budget's counts and shared pool to a depth of 5 cycles.
-- `mutants` applies the planted faults of `dv/mutants/mutants.tsv`, which are deliberate test bugs, to copies of the RTL and runs the test named for each.
-- `coverage` measures line and branch coverage of the RTL in Verilator and checks the cover points of the test plan.
+- `mutants` applies the planted faults of `dv/mutants/mutants.tsv` (engine) and `dv/mutants/ct_mutants.tsv` (tracker), which are deliberate test bugs, to copies of the RTL and runs the test named for each.
+- `coverage` measures line and branch coverage of the engine's RTL in Verilator and checks the cover points of the test plan. The tracker has no coverage measurement and no formal proof yet.
 
-`make synth` (full-size synthesis at the slow corner), `make pnr` and `make model` (protocol models) run outside CI. The block is far past 40,000 cells, so `make pnr` lays it out unit by unit, all eleven units in V4 and V6, from one `syn/config.mk` and one SDC, at reduced sizes (512 bucket rows, 8K index entries and 128 reorder slots per source), and the reorder buffer also at full size in V4. It proves each routed netlist equal to its RTL and runs the synthesized reduced V4 `pac_top` through one top-level test from unknown register values.
+`make synth` (full-size synthesis at the slow corner, the engine and then the tracker), `make pnr` and `make model` (protocol models, and the tracker's pipeline model) run outside CI. The block is far past 40,000 cells, so `make pnr` lays it out unit by unit, all eleven units in V4 and V6, from one `syn/config.mk` and one SDC, at reduced sizes (512 bucket rows, 8K index entries and 128 reorder slots per source), and the reorder buffer also at full size in V4. It proves each routed netlist equal to its RTL and runs the synthesized reduced V4 `pac_top` through one top-level test from unknown register values.
 
 ## Measured results
 
@@ -75,3 +75,38 @@ Every figure below was measured by the target named beside it on the current sou
 | Synthesized reduced V4 netlist from unknown register values | passes one top-level test, every control output known after reset | `single_tenant` passes, 9,944 cycles checked | `make pnr` |
 
 The unit figures of the layout are in `doc/design.rst`, and the open items in `doc/known_issues.rst`.
+
+## Connection tracker
+
+The connection tracker (`pac_ct_top`) is the first companion block of the engine and is usable alone. It keeps one entry per connection of the 16 tenants in a table of two Toeplitz-hashed ways of four-slot rows and a 32-entry stash, tracks TCP state in both directions, ages connections out with a background scanner, and moves stash entries into the table with hardware cuckoo walks. Every key, mailbox command, move and scan is an op in one in-order pipeline that issues one op per cycle at 450 MHz and never stalls after issue. The V4 and V6 variants are built from one source (`rtl/conntrack/pac_ct_v4.f`, `pac_ct_v6.f`), and `ROWS_PER_WAY` is a top-level parameter.
+
+```
+ key --> ingress (canonical key, two keyed hashes) --+
+ mailbox (AXI4-Lite) --> ingress --------------------+--> op scheduler <-- cuckoo engine (MOVE), aging (SCAN)
+                                                           |
+             table: 2 ways x 4 banks, write queues, forwarding of row images
+                                                           |
+             track + stash: match, expiry, TCP state, limits, one-stage decision
+                                                           |
+             commit --> result (key order)   events (removed connections)   mailbox status
+```
+
+- One AXI4-Stream key port taking one key per cycle, results in key order with status `HIT`, `NEW`, `MISS`, `INVALID`, `FULL` or `LIMIT`, direction and state.
+- 65,568 connections in V4 and 32,800 in V6 at the default sizes, placed in way 0, way 1 or the stash, with a per-tenant stash charge cap of two and cuckoo walks of up to `MAX_WALK` moves.
+- The TCP state table of both directions without sequence checks, and two states for other protocols.
+- Aging by a 16-bit tick with a timeout per state, a scanner that removes every dead connection within one pass, per-tenant flush epochs, and an event port with a 16-event queue whose drops are counted.
+- Per-tenant connection limits and counts, a mailbox for `LOOKUP`, `INSERT`, `DELETE` and `FLUSH`, and per-tenant result counters. The register header is `sw/pac_ct_regs.h`.
+
+The interface is specified in `doc/conntrack/interface.rst` and the design in `doc/conntrack/design.rst`, with its pipeline model in `doc/conntrack/model.rst`. `make lint`, `make test`, `make elab` and `make mutants` cover both blocks in both variants. The tracker's planted faults are in `dv/mutants/ct_mutants.tsv`.
+
+| Figure | Target | Measured | Measured by |
+|---|---|---|---|
+| Idle latency, key handshake to result valid | at most 20 cycles | 13 cycles (V4 and V6) | `make test`, `ct_latency_v4_s121`, `_v6_s122` |
+| Keys per cycle, one TCP flow offered every cycle | at least 0.90 | 0.9385 (V4 and V6) | `make test`, `ct_one_flow_v4_s123`, `_v6_s124` |
+| Keys per cycle, table 85% full, 5% creating, both directions, default scan pace, 100,000 cycles | at least 0.70 | 0.857 (V4), 0.845 (V6) | `make test`, `ct_loaded_traffic_v4_s125`, `_v6_s126` |
+| Load at the first `FULL`, random creates paced as the specification states, full size | at least 0.95 | 0.968 (V4), 0.966 (V6) | `make test`, `ct_first_full_v4_s127`, `_v6_s128` |
+| The same with creates offered every cycle (no target) | | 0.606 (V4), 0.692 (V6) | `make test`, `ct_first_full_rate_v4_s156`, `_v6_s157` |
+| `FULL` or `LIMIT` for tenants below their limits beside a tenant creating past its limit and stash cap, table under 0.95 load | none | missed: the first such `FULL` at load 0.826 (V4, 15 results) and 0.844 (V6, 3 results) | `make test`, `ct_isolation_v4_s129`, `_v6_s130` |
+| Aging: no `HIT` past the timeout plus one tick, no removal within the timeout, every expired connection removed within one scan pass | as stated | met, longest wait for removal 16,325 cycles against a pass of 16,384 | `make test`, `ct_aging_v4_s131`, `_v6_s132` |
+| Planted faults, deliberate test bugs | every one killed or waived | 30 of 30 killed | `make mutants` |
+| Full-size V4 synthesis at the slow corner, 450 MHz, slack by synthesis's layout estimate | no negative slack | 210,779 cells with 112 RAM macros, met with 11 ps to spare, worst path in the track unit (the op ahead to the victim's expiry term) | `make synth` |
