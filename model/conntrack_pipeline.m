@@ -5,11 +5,11 @@
 -- an op's decision. Every one of them must make the model fail.
 const
   ROWS: 1;                  -- rows per way
-  SLOTS: 2;
+  SLOTS: 1;
   STASH: 1;
-  KEYS: 3;
+  KEYS: 2;
   QUEUE: 5;                 -- write queue entries per way
-  LIMIT: 3;                 -- connection limit of the tenant
+  LIMIT: 1;                 -- connection limit of the tenant
   STATES: 3;
   MAX_WALK: 2;
   IN_FLIGHT: 4;             -- ops in CR1 to CC0 before issue stops

@@ -160,12 +160,12 @@ Runs
      - ``conntrack``, ``DECIDE_UNFORWARDED``
      - no lost or reordered state update
      - 7,765
-     - 1 s
+     - 0 to 1 s
    * - ``conntrack_stash_unforwarded``
      - ``conntrack_stash``, ``STASH_UNFORWARDED``
      - no lost or reordered state update
      - 6,504
-     - 1 s
+     - 0 to 1 s
    * - ``conntrack_move_unchecked``
      - ``ct_stashed_walk``, ``MOVE_UNCHECKED``
      - no lost connection
