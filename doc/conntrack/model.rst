@@ -30,7 +30,7 @@ Each clock rule is one cycle, and it issues at most one op. The stages that only
      - CC0
      - Row writes pushed into the write queues, stash entry and count written, all at the end of the cycle
 
-Folding CS0 into CR0 moves every op by the same cycle. In the plan CR1, CR2 and CM0 do nothing but take the commit snoop, because the queued image is carried from CR0, so an op sees the same thing in any of them. We keep one of them so that a queued write can still drain between an op's bank read and its merge. An op therefore commits 4 cycles after issue instead of 7, and ops d cycles apart in the model are this far apart in the design:
+Folding CS0 into CR0 moves every op by the same cycle. In the design CR1, CR2 and CM0 do nothing but take the commit snoop, because the queued image is carried from CR0, so an op sees the same thing in any of them. We keep one of them so that a queued write can still drain between an op's bank read and its merge. An op therefore commits 4 cycles after issue instead of 7, and ops d cycles apart in the model are this far apart in the design:
 
 .. list-table::
    :header-rows: 1
@@ -102,7 +102,7 @@ A run with everything at its smallest size did not finish in five minutes, so ea
      - 2, 1, 1, 3
      - Limit 3, 1 state, no key ops with the create bit clear, no ``DELETE``, walks of 2 moves, queue of 3, 2 ops in flight, starts with one key in the stash and its walk ready
 
-In ``conntrack_two_rows`` every key has row 0 of way 0 and row 1 of way 1, so that a connection can move between a scanned and an unscanned row. The ``MOVE`` key check needs a fourth key and keys with different rows, which is the size ``ct_stashed_walk`` in ``model/model.mk`` (its first key has row 0 of way 1). Only the broken variant runs at that size, because the planned pipeline there had not finished after 10 million states in five minutes.
+In ``conntrack_two_rows`` every key has row 0 of way 0 and row 1 of way 1, so that a connection can move between a scanned and an unscanned row. The ``MOVE`` key check needs a fourth key and keys with different rows, which is the size ``ct_stashed_walk`` in ``model/model.mk`` (its first key has row 0 of way 1). Only the broken variant runs at that size, because the correct pipeline there had not finished after 10 million states in five minutes.
 
 The model leaves out:
 
@@ -182,12 +182,12 @@ Runs
      - 422,877
      - 16 to 18 s
 
-The planned pipeline passed every run. We found no counterexample in it.
+The pipeline as designed passed every run, and we found no counterexample in it.
 
 Broken variants
 ---------------
 
-Each switch removes one rule of the plan. The cases below are given in design cycles, with the op issued first at CS0 in cycle t, so that each becomes a top-level test of the rule.
+Each switch removes one rule of the design. The cases below are given in design cycles, with the op issued first at CS0 in cycle t, so that each becomes a top-level test of the rule.
 
 .. list-table::
    :header-rows: 1
@@ -225,7 +225,7 @@ Each switch removes one rule of the plan. The cases below are given in design cy
 Decisions for the specification
 -------------------------------
 
-The plan leaves these open. The model takes them as follows, and the specification should state them:
+The architecture leaves these open. The model takes them as follows, and the specification should state them:
 
 - Forwarding order for rows: the bank data, then the newest queued image of the row at the read, then the commit snooped in the read cycle (it is pushed after the queue compare), then each later snoop in cycle order. At CT1 the row images written by the op at CC0 replace all of them. Row images are replaced whole.
 - Forwarding order for the stash and the count: the flops at CT0 with the commit of that cycle, then at CT1 the stash write and count change of the op at CC0.
