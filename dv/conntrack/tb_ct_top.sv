@@ -735,6 +735,7 @@ module tb_ct_top;
   `include "tb_ct_tests_corners.svh"
   `include "tb_ct_tests_edges.svh"
   `include "tb_ct_tests_rules.svh"
+  `include "tb_ct_tests_model.svh"
 
   // MAIN
   initial begin
@@ -756,6 +757,7 @@ module tb_ct_top;
     if (!found) run_corner_test(test_name, found);
     if (!found) run_edge_test(test_name, found);
     if (!found) run_rule_test(test_name, found);
+    if (!found) run_model_test(test_name, found);
     if (!found) $fatal(1, "TEST FAILED %s: no such test", test_name);
     finish_test(!no_final_counters);
   end
