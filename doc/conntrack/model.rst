@@ -222,6 +222,15 @@ Each switch removes one rule of the design. The cases below are given in design 
      - NEW, reusing A's dead entry in place with a REPLACED event
      - A second entry of A in the free slot of way 1
 
+The top-level testbench covers each case with a directed test:
+
+- ``QUEUE_AT_MERGE`` is covered by ``ct_model_queue_at_merge``, which sweeps the idle cycles between the create and the second key of A from 0 to 12.
+- ``DECIDE_UNFORWARDED`` is covered by ``ct_model_decide_unforwarded``, with the two keys of A taken in consecutive cycles.
+- ``STASH_UNFORWARDED`` is covered by ``ct_model_stash_unforwarded``, which also sends creates of A and B one cycle apart with ``LIMIT`` at the count plus one.
+- ``MOVE_UNCHECKED`` is covered by ``ct_model_move_unchecked``, in which X is created a few cycles after the mailbox ``DELETE`` of the walking K.
+- ``MOVE_CARRIES_DEAD`` is covered by ``ct_model_move_carries_dead``, in which two connections expire in the full rows of a walking stash connection with a short ``SCAN_GAP``.
+- ``CREATE_BESIDE_DEAD`` is covered by ``ct_model_create_beside_dead``, which checks the ``REPLACED`` event and then a single entry through two mailbox ``DELETE`` commands.
+
 Decisions for the specification
 -------------------------------
 
