@@ -541,3 +541,16 @@ them in both variants:
   29, 46 and 63. Keys match every subset of them beside bucket rules above, between and below their
   priorities, and the other entries hold rules of another tenant or rules that never match. Under
   M40 the spill hits of those entries were lost, and the spill table's bound checker failed as well.
+
+Connection tracker
+------------------
+
+The tracker has its own top-level testbench in ``dv/conntrack/`` and one unit testbench, for the track and stash units, in ``dv/conntrack/unit/track/``. Both were written from the tracker's specification and the units' ports, and neither reads an RTL body.
+
+- The reference model (``pac_ct_tb_pkg``) is a map from canonical key to connection (tenant, 5-tuple, originator, state, stamp and flush epoch) with the TCP table, the create and limit rules, aging, flush and the mailbox, and no hashing for lookups. It mirrors the tick from the register writes and checks the mirror against ``TICK``. Where an outcome depends on timing the specification leaves open (a tick that advances while a key is in flight, a register change or a ``FLUSH`` among keys in flight), it accepts either outcome and learns from the result. It learns removals from the event port, or from ``EVENTS_DROPPED`` where events were dropped.
+- ``FULL`` depends on placement, so the model computes both rows of a create with the Toeplitz hash of the secret keys the test wrote and accepts ``FULL`` only where both rows could be full of connections that hash to them. The same hash lets tests build collisions.
+- ``tb_ct_model_selftest`` checks the model alone: the hash against a second formulation and published test values, the TCP table cell by cell, the port words and the register rules.
+- ``tb_ct_top`` runs at 1,024 rows per way, and ``tb_ct_top_full`` at the full size for the capacity tests. Every test prints its measured figures as ``FIGURE`` lines, and the targets are checked against the specification's figures.
+- The unit testbench drives the track and stash units with the rows of a small table it keeps itself, one op per cycle on colliding rows, and compares every result, reply, move outcome, event, row write, stash write, count and charge with its own serial model of rows and stash, which does hold the placement.
+- ``ct_model_*`` are the cases of the pipeline model's broken variants (doc/conntrack/model.rst), one directed test each.
+- The tracker's planted faults are in ``dv/mutants/ct_mutants.tsv`` (see ``dv/mutants/README.rst``). All 30 are killed by their named tests.
