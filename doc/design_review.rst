@@ -129,24 +129,24 @@ The plan of the connection tracker was read by one reviewer who took no part in 
    * - A FIN and the peer's next packet one cycle apart: the second op merges its row before the first has decided, starts from ``ESTABLISHED``, and its whole-row write erases the first one's change. Merging the first op's provisional image instead lets its limit check cancel a create the second op already saw. Spacing ops of one row caps one flow near 0.33 keys per cycle.
      - high
      - One decision stage (CT1) takes the outcome of the op one cycle ahead directly. Match, expiry, the next state for every present state and the free-slot choices are computed before it.
-     - ``ct_back_to_back_*``, ``ct_tcp_table_*``, ``ct_one_flow_*`` (0.90 keys per cycle), ``ct_track_*``, ``make model``
+     - ``ct_back_to_back_*``, ``ct_tcp_table_*``, ``ct_one_flow_*`` (0.90 keys per cycle), ``ct_model_decide_unforwarded_v4_s211``, ``ct_track_*``, ``make model``
    * - Two creates of one tenant with full rows, one cycle apart, both take stash entry 5, so one connection is lost and the count leaks, and both pass the charge cap and the limit. A move sends its victim to the stash, and the victim's next packet one cycle later finds it nowhere.
      - high
      - Stash entries, charges and tenant counts are part of the forwarded view and are reserved at CT1.
-     - ``ct_track_*`` (creates one cycle apart, victim's packet after a swap), ``ct_move_traffic_*``, ``ct_full_rows_*``, the track and stash checkers (counts and charges equal to the entries they count), ``make model``
+     - ``ct_track_*`` (creates one cycle apart, victim's packet after a swap), ``ct_model_stash_unforwarded_v4_s212``, ``ct_full_stash_*``, ``ct_move_traffic_*``, ``ct_full_rows_*``, the track and stash checkers (counts and charges equal to the entries they count), ``make model``
    * - A queued row write that drains between an op's bank read and its merge is seen by neither forwarding source, so an ACK one cycle after a SYN-ACK returns a stale state and overwrites ``SYN_RECV``.
      - high
      - The write queue is compared in the cycle the bank is read, and its newest image of the row is carried with the op.
-     - ``ct_gap_sweep_*`` (gaps of 1 to 12 cycles with traffic on the same bank), the table checker, ``make model``
+     - ``ct_gap_sweep_*`` (gaps of 1 to 12 cycles with traffic on the same bank), ``ct_model_queue_at_merge_v4_s210``, the table checker, ``make model``
    * - A victim put into stash entry j is removed by a scan or a ``DELETE``, a create of another key takes entry j, and the next ``MOVE`` writes that key into the victim's row, where it can never be found.
      - high
      - A ``MOVE`` carries the key it hashed and commits nothing if the entry no longer holds it.
-     - ``ct_walk_delete_*``, ``ct_track_*`` (stale moves), the cuckoo checker (a move's rows are its key's rows), ``make model``
+     - ``ct_walk_delete_*``, ``ct_model_move_unchecked_v4_s213``, ``ct_track_*`` (stale moves), the cuckoo checker (a move's rows are its key's rows), ``make model``
    * - During a flush a walk moves a connection of the flushed tenant from an unscanned row into a scanned one, where it survives the flush, and an expired connection can escape pass after pass until its stamp wraps.
      - high
      - A flush epoch in every entry makes a flush act at once wherever the entry is. Moves never carry a dead entry and remove it instead, and the scanner removes dead entries, which stay in place, within one pass.
-     - ``ct_flush_traffic_*``, ``ct_aging_*``, ``make model``
+     - ``ct_flush_traffic_*``, ``ct_aging_*``, ``ct_walk_aging_*``, ``ct_model_move_carries_dead_v4_s214``, ``make model``
    * - A create places an expired connection's key elsewhere, and a later timeout raise revives the old entry, so the key has two live entries.
      - medium
      - A create reuses its key's dead entry in place, with a ``REPLACED`` event, so a key never has more than one entry.
-     - ``ct_replace_expired_*``, ``ct_track_*``, ``make model``
+     - ``ct_replace_expired_*``, ``ct_model_create_beside_dead_v4_s215``, ``ct_track_*``, ``make model``
