@@ -552,5 +552,5 @@ The tracker has its own top-level testbench in ``dv/conntrack/`` and one unit te
 - ``tb_ct_model_selftest`` checks the model alone: the hash against a second formulation and published test values, the TCP table cell by cell, the port words and the register rules.
 - ``tb_ct_top`` runs at 1,024 rows per way, and ``tb_ct_top_full`` at the full size for the capacity tests. Every test prints its measured figures as ``FIGURE`` lines, and the targets are checked against the specification's figures.
 - The unit testbench drives the track and stash units with the rows of a small table it keeps itself, one op per cycle on colliding rows, and compares every result, reply, move outcome, event, row write, stash write, count and charge with its own serial model of rows and stash, which does hold the placement.
-- ``ct_model_*`` are the cases of the pipeline model's broken variants (doc/conntrack/model.rst), one directed test each.
+- ``ct_model_queue_at_merge_v4_s210`` to ``ct_model_create_beside_dead_v4_s215`` are the cases of the pipeline model's broken variants (doc/conntrack/model.rst), one directed test each. ``ct_model_v4_s101`` and ``_v6_s102`` run the model self-test.
 - The tracker's planted faults are in ``dv/mutants/ct_mutants.tsv`` (see ``dv/mutants/README.rst``). All 30 are killed by their named tests.
