@@ -124,7 +124,7 @@ Reset
 
 ``rst_n`` asserts asynchronously. Its release is synchronized, and the block leaves reset on the second rising edge of ``clk`` after ``rst_n`` goes high. While the block is in reset every ``tready`` and ``tvalid`` output is low, ``awready``, ``wready``, ``arready``, ``bvalid`` and ``rvalid`` are low, and ``key_xoff`` and ``irq`` are low. In the first cycle after reset ends every port can accept a transfer.
 
-A reset discards all work in progress: keys in the key buffer and the pipeline, results not yet sent, a partly received update command, and pending fences and flips. Every register returns to its reset value, so every tenant is disabled. The bucket and index memories keep their contents, but no key reads them before software has written them and enabled a tenant. After reset the update port discards beats until one arrives with ``update_tuser`` high, so the tail of a command cut by the reset is never taken as a command.
+A reset discards all work in progress: keys in the key buffer and the pipeline, results not yet sent, a partly received update command, and pending fences and flips. Every register returns to its reset value, so every tenant is disabled. The bucket and index memories keep their contents, but no key reads them before software has written them and enabled a tenant. The spill table is emptied. After reset the update port discards beats until one arrives with ``update_tuser`` high, so the tail of a command cut by the reset is never taken as a command.
 
 The block has a single clock domain, so a reset always resets the whole block.
 
@@ -466,7 +466,7 @@ The stream resynchronizes as follows:
 - A beat with ``update_tuser`` high always starts a command. If a command was in progress it is dropped with ``LENGTH``.
 - A command whose last beat lacks ``update_tlast`` is dropped with ``LENGTH``, and the beats after it are discarded up to and including the next beat with ``update_tlast``, unless a beat with ``update_tuser`` starts a command first.
 - A command with an unknown opcode is taken as one beat long. If that beat lacks ``update_tlast``, ``LENGTH`` is set as well and the beats up to ``update_tlast`` are discarded.
-- Outside a command, beats without ``update_tuser`` are discarded. A run of such beats sets ``FRAMING`` once. After reset the engine is outside a command.
+- Outside a command, beats without ``update_tuser`` are discarded. A run of such beats sets ``FRAMING`` once. A run ends at a beat with ``update_tlast`` or ``update_tuser``, and idle cycles do not end it. After reset the engine is outside a command.
 - A command dropped for its length or opcode gets no further checks.
 
 Update slots and ordering
@@ -480,7 +480,7 @@ A key samples the spill table once, with its first pass, and its later passes ca
 
 - ``FENCE`` for tenant T sets ``FENCE_PENDING[T]``. It clears once every key of T whose first pass was granted before the fence was taken has finished its last pass, and ``FENCE_DONE`` of T then increments.
 - ``EPOCH_FLIP`` for T sets ``FLIP_PENDING[T]`` and stops new first passes of T, while passes of T's keys already in the pipeline go on. Once T has no key in the pipeline, T's active epoch toggles, the pending bit clears and ``FLIP_DONE`` of T increments. Keys of T admitted meanwhile wait in the key buffer and use the new epoch.
-- A second ``FENCE`` for a tenant whose fence is still pending waits, and so does the stream behind it. The same holds for ``EPOCH_FLIP``. A fence never waits for a flip or for another tenant.
+- A second ``FENCE`` for a tenant whose fence is still pending waits, and so does the stream behind it. How many beats the port takes before ``update_tready`` falls is free, and no command behind the waiting one executes before it. The same holds for ``EPOCH_FLIP``. A fence never waits for a flip or for another tenant.
 
 A pending bit reads 0 both before the engine has taken the command and after it completed, so software must compare the ``DONE_COUNT`` fields with the number of fences and flips it sent rather than poll the pending bit.
 
@@ -580,6 +580,8 @@ Global registers
      - parameter
      - Index entries
 
+A write of ``UPDATE_GAP`` outside 2 to 64 is refused with SLVERR.
+
 ``irq`` is high, one cycle after the cause, while ``ERR_STATUS & IRQ_ENABLE`` is nonzero. Writing 1 to an ``ERR_STATUS`` bit clears it. An error raised in the same cycle as the clearing write stays set.
 
 Tenant registers
@@ -638,7 +640,7 @@ Tenant T has a block at 0x100 + 0x40 x T.
 
 Write rules, each refused with SLVERR:
 
-- ``CONFIG``: ``WEIGHT`` of 0, or ``ENABLE`` set while the active epoch set is not valid.
+- ``CONFIG``: ``WEIGHT`` of 0, or a write with ``ENABLE`` 1 while the active epoch set is not valid, also one that keeps the tenant enabled, such as a weight change.
 - ``BUFFER``: ``LIMIT`` outside 4 to 28, ``RESERVE`` below 4 or above ``LIMIT``, ``XOFF_LEVEL`` not below both ``LIMIT`` and ``RESERVE``, a sum of all reserves above 116, a change of ``RESERVE`` while the tenant holds key buffer entries, or a raise of ``RESERVE`` larger than ``shared_free - H - 4`` in the cycle of the write, where H is the number of headroom keys held by all tenants. Until admission sees the larger reserve, shared entries can be taken by conversions of the H headroom keys and by at most one admission per cycle. The 4 covers the admissions of the three cycles before admission sees the larger reserve and one more for the cycle the counts take to reach the register block. A headroom key admitted in that time is one of these admissions. Other fields of ``BUFFER`` may change while the tenant holds entries.
 - Epoch set registers (``REGION`` and ``SELECT`` of one epoch): a write to the active set while the tenant is enabled or holds key buffer entries, or a write to the inactive set while a flip is pending.
 - ``REGION`` with ``VALID`` set: ``WIDTH`` outside 10 to 16, ``BASE`` not a multiple of ``1 << WIDTH``, a region reaching past ``INDEX_DEPTH``, or a region that overlaps any other valid set of any tenant, enabled or not, including the tenant's other set.

@@ -260,7 +260,7 @@ A connection lives in exactly one place: a slot of its row in way 0, a slot of i
 
 and otherwise gets ``FULL``. A slot or stash entry is free when it holds no connection. Dead connections of other keys occupy their slots until they are removed.
 
-Each stash entry is charged to the tenant whose create placed a connection there. A tenant may hold at most two charged entries. The stash has 32 entries, so a tenant below two always finds one free. The cuckoo engine moves stash entries into the table in the background. A move takes a stash connection E into a free slot of one of its rows, or swaps it with a connection V of one of its rows, and V then takes E's stash entry and its charge. The engine serves the charged tenants round robin, one move at a time, and ends a walk on a free slot or after ``MAX_WALK`` moves. A stash entry whose last walk ended after ``MAX_WALK`` moves is walked again only while every occupied stash entry is such an entry. A move never changes a connection's state, stamp, tenant count or the outcome of any key, but it can free stash entries and so turn a later ``FULL`` into ``NEW``. A move that meets a dead connection removes it, with its event.
+Each stash entry is charged to the tenant whose create placed a connection there. A tenant may hold at most two charged entries. The stash has 32 entries, so a tenant below two always finds one free. The cuckoo engine moves stash entries into the table in the background. A move takes a stash connection E into a free slot of one of its rows, or swaps it with a connection V of one of its rows, and V then takes E's stash entry and its charge. The engine serves the charged tenants round robin, one move at a time, and ends a walk on a free slot or after ``MAX_WALK`` moves. A stash entry whose last walk ended after ``MAX_WALK`` moves is walked again only while every occupied stash entry is such an entry. A move never changes a connection's state, stamp or tenant count. By taking a free slot it can turn a later ``NEW`` into ``FULL``, and by freeing a stash entry a later ``FULL`` into ``NEW``. A move that meets a dead connection removes it, with its event.
 
 Statuses
 ~~~~~~~~
@@ -407,7 +407,7 @@ A key writes its connection only when something changes: a new state, a stamp ol
 Aging
 -----
 
-A tick counter of 16 bits advances once every ``TICK_CYCLES`` cycles while ``ENABLE`` is 1. A prescaler counts the enabled cycles and the tick increments in the cycle after the prescaler reaches ``TICK_CYCLES - 1``, when the prescaler returns to 0. Both are 0 after reset, both hold while ``ENABLE`` is 0, and a write of ``TICK_CYCLES`` returns the prescaler to 0. ``TICK`` reads the counter.
+A tick counter of 16 bits advances once every ``TICK_CYCLES`` cycles while ``ENABLE`` is 1. A prescaler counts the enabled cycles, and the tick increments in the cycle after an enabled cycle in which the prescaler is ``TICK_CYCLES - 1``, when the prescaler returns to 0. A step that falls due as ``ENABLE`` falls waits until ``ENABLE`` is 1 again. Both are 0 after reset, both hold while ``ENABLE`` is 0, and a write of ``TICK_CYCLES`` returns the prescaler to 0. ``TICK`` reads the counter.
 
 Each connection holds the tick of its last ``HIT`` or of its creation (its stamp), and each state s has a timeout ``TIMEOUT[s]`` in ticks, at most 32,767. A connection is expired when ``(tick - stamp) mod 65536`` is greater than the timeout of its state. Every operation judges expiry with one tick, the value of the counter in the cycle the operation issues into the pipeline. For a key that is a tick between the tick in the cycle of its handshake on the key port and the tick in the cycle its result becomes valid, both included. A connection idle for at most its timeout is therefore never removed, and one idle for more than its timeout plus one tick is never ``HIT`` when the tick does not advance more than once while the key is in flight. A change of ``TIMEOUT`` applies at once to every connection, including dead connections that the scanner has not yet removed, which a raise can bring back to life.
 
@@ -482,7 +482,7 @@ Where requests meet
    * - A key and a move of its connection
      - The key sees the connection wherever the move has put it, with the same state.
    * - A key and the scanner's removal of its dead connection
-     - The key finds no live connection either way. A create for it reuses the entry with ``REPLACED`` if it comes first, and makes a new connection after an ``AGED`` or ``FLUSHED`` event otherwise.
+     - The key finds no live connection either way. A create for it reuses the entry with ``REPLACED`` if it comes first, and otherwise is placed by the placement order after an ``AGED`` or ``FLUSHED`` event.
    * - A ``FLUSH`` and keys of the tenant in flight
      - Keys that issue before the ``FLUSH`` see the old epoch, later keys the new one. Where the ``FLUSH`` falls among keys in flight is free.
    * - A register write and keys in flight
