@@ -6,7 +6,7 @@ Each entry has one line and its reason. Failing tests are also listed in ``dv/te
 Failing tests
 -------------
 
-No test of the engine is known to fail. Two tests of the connection tracker fail, ``ct_isolation_v4_s129`` and ``ct_isolation_v6_s130``, as listed under `Connection tracker`_.
+No test of the engine is known to fail. Four tests of the connection tracker fail, ``ct_first_full_rate_v4_s156``, ``ct_first_full_rate_v6_s157``, ``ct_isolation_v4_s129`` and ``ct_isolation_v6_s130``, as listed under `Connection tracker`_.
 
 Missed targets and limits
 -------------------------
@@ -30,7 +30,7 @@ Connection tracker
 The tracker's failing tests are listed in ``dv/tests/known_failing.txt`` with the engine's.
 
 - ``ct_isolation_v4_s129`` and ``ct_isolation_v6_s130`` fail: beside a tenant creating past its limit and stash cap, the other tenants, creating at about 0.17 keys per cycle in all, get ``FULL`` from a table load of 0.826 (V4, 15 results) and 0.844 (V6, 3 results), where the specification's target allows none below 0.95. The stash is drained only by cuckoo moves within the maintenance share, so when several of a tenant's creates meet two full rows faster than the walks place its two charged stash entries, its next such create gets ``FULL``. The first design of the cuckoo engine (one walk at a time, a round robin per walk) met the first such ``FULL`` at 0.738 and 0.690. This is the second (a walk per stash entry, a round robin per move, walks that ended at ``MAX_WALK`` put last), and the miss is listed with its figure. With ``MAINT_GAP`` 2 the same V4 run met none.
-- Creates offered at one per cycle meet the first ``FULL`` at a load of 0.606 (V4) and 0.692 (V6), measured by ``ct_first_full_rate_*``. The specification's capacity target applies to creates paced as its "Performance" section states, which ``ct_first_full_*`` meets.
+- Capacity target missed: random creates offered every cycle meet the first ``FULL`` at a load of 0.606 (V4) and 0.692 (V6), where the specification's target is 0.95, so ``ct_first_full_rate_v4_s156`` and ``ct_first_full_rate_v6_s157`` fail. The stash is drained only by cuckoo moves within the maintenance share, so creates that meet two full rows arrive faster than the walks place them, and a tenant's third such create gets ``FULL`` while the table still has room. Offered one at a time, each after the previous result and once the stash is empty, the same creates meet it at 0.968 (V4) and 0.966 (V6) in ``ct_first_full_*``.
 - The tracker has no formal proof, no coverage measurement and no layout yet. Its bound checkers run in every simulation.
 - Full-size synthesis of the tracker (``make synth``) meets 450 MHz by the layout estimate with 11 ps to spare on its worst path, in the track unit (210,779 cells). The tracker is past 40,000 cells and has not been laid out.
 - ``pac_ram_sp`` selects the bank's output with a one-entry index when a bank is one macro deep (the V4 default size), which the elaboration check warns about as a read past the end (SV-276). The select only ever loads 0.

@@ -201,7 +201,7 @@ Notes:
 - The secret keys can be written only while every ``COUNT`` is 0, so they are stable while the stash holds a connection. A ``MOVE`` hashed under an old secret can still be waiting after its entry was deleted, and it commits as stale.
 - Moves need no tick or epochs of their own. The scheduler fills them at issue like any other op.
 - Synthesized alone in the same way, the engine with its two hashes is 11,832 cells (1,093 registers) in V4 at 8,192 rows per way and 23,270 cells (1,745 registers) in V6 at 4,096. Both meet 450 MHz by the synthesis estimate, with 0 ps and 3 ps to spare after area recovery. The latest path runs from the entry index of the outcome port through the select of that entry's walk limit to ``cuckoo_regs_walk_limit``, port to port, so each entry compares its own swap count with ``MAX_WALK`` ahead of the select.
-- With creates offered as the specification's capacity target states, the first ``FULL`` came at load 0.968 in ct_first_full_v4_s127 (8,192 rows per way, 108,043 moves, 1,753 walks ended at ``MAX_WALK``) and 0.966 in ct_first_full_v6_s128. Creates offered every cycle met it at 0.606 in ct_first_full_rate_v4_s156, since the stash drains only within the maintenance share.
+- Creates offered every cycle, as the specification's capacity target is measured, meet the first ``FULL`` at load 0.606 in ct_first_full_rate_v4_s156 and 0.692 in ct_first_full_rate_v6_s157, short of the 0.95 target, since the stash drains only within the maintenance share. Offered one at a time with the stash empty before each, the first ``FULL`` came at load 0.968 in ct_first_full_v4_s127 (8,192 rows per way, 108,043 moves, 1,753 walks ended at ``MAX_WALK``) and 0.966 in ct_first_full_v6_s128.
 - In the isolation tests the tenants below their limits meet their first ``FULL`` at load 0.826 (ct_isolation_v4_s129, 15 such results) and 0.844 (ct_isolation_v6_s130, 3). The same tests with one walk at a time and a round robin per walk gave 0.738 (128) and 0.690 (143). The aggressor's marked entries took 3,837 of the 4,889 moves of the V4 run, all while no other entry was occupied. The rest comes from the other tenants' own creates, 0.16 per cycle, which from about load 0.8 need more moves than the maintenance share gives at ``MAINT_GAP`` 4 (3 in 16 cycles beside the scans), so the stash backs up to 10 to 18 entries before such a ``FULL``. With ``MAINT_GAP`` forced to 2 the same V4 run met none.
 
 The checker computes both rows of every offered ``MOVE`` with a bit-serial Toeplitz hash of the specification, wherever the secret has not changed since that ``MOVE``'s hash was launched. It also checks the handshake, that an entry is picked only with no ``MOVE`` of its own prepared or in flight, that every outcome comes exactly ``IssueToCommit`` cycles after its ``MOVE`` issued and names its entry, that after a swap below ``MAX_WALK`` the entry's next ``MOVE`` takes the victim toward the way it did not leave unless the entry has held something else since, that the walk limit pulses exactly at the ``MAX_WALK``-th swap of the entry's walk, that a marked entry is picked only while no unmarked entry is occupied and no ``MOVE`` is prepared, that every pick goes to the tenant charged with the picked entry and passes over a tenant with an entry to walk no more than 15 times, and that no ``MOVE`` is offered more than three cycles after the stash last held an entry.

@@ -461,7 +461,7 @@ The targets below are measured by the top-level tests at the default register se
 - Idle latency, from the handshake of a key to its result becoming valid, is at most 20 cycles.
 - One TCP flow offered every cycle gets at least 0.90 keys per cycle.
 - With the table 85% full, 5% of keys creating, both directions and the scanner at its default pace, at least 0.70 keys per cycle over 100,000 cycles.
-- Capacity: creates of random new connections over the 16 tenants into an empty table, offered one at a time, each after the previous one's result and once ``STASH_USED`` reads 0 (or 1,000 cycles after the previous create while it does not), meet the first ``FULL`` at a load of at least 0.95 of the connections the table holds. The stash is drained only within the maintenance share, so creates offered faster than the cuckoo engine can place them meet ``FULL`` earlier.
+- Capacity: random creates of new connections over the 16 tenants into an empty table meet the first ``FULL`` at a load of at least 0.95 of the connections the table holds. The target is measured with creates offered back to back, one per cycle.
 - A tenant creating at full rate past its limit and its stash cap causes no ``FULL`` or ``LIMIT`` for another tenant below its limit while the table is below 0.95 load.
 - Aging as stated in `Aging`_: no ``HIT`` past the timeout plus one tick, no removal within the timeout, and every expired connection removed within one scan pass.
 

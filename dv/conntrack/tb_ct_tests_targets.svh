@@ -123,7 +123,8 @@ endtask
 // for STASH_USED to read 0, or for 1,000 cycles after the previous create while it does not. A create with
 // fewer than four other connections of its way-0 or way-1 row cannot have gone to the stash, so STASH_USED is
 // read only after a create that could have, while it was last seen above 0, and every 1,024th create, when
-// it must read 0.
+// it must read 0. The specification measures its capacity target at full rate, so this paced run is a
+// measurement beside it, held to the same 0.95.
 task automatic test_first_full();
   logic [31:0] data;
   longint handshake;
@@ -176,13 +177,12 @@ task automatic test_first_full();
   figure("first_full_moves", data);
   reg_value(RegWalkLimits, data);
   figure("first_full_walk_limits", data);
-  ct_check(load >= 0.95, $sformatf("load %0.4f at the first FULL, the specification's target is 0.95", load));
+  ct_check(load >= 0.95, $sformatf("load %0.4f at the first FULL with paced creates, below 0.95", load));
 endtask
 
 // FIRST FULL AT FULL RATE
-// The same creates offered every cycle. The specification sets no figure for this rate, since the stash drains
-// only within the maintenance share, so the load is reported and every FULL is checked against the placement
-// rule by the model.
+// The same creates offered every cycle, as the specification's capacity target is measured. Every FULL is also
+// checked against the placement rule by the model.
 task automatic test_first_full_rate();
   real load;
   int pushed;
@@ -217,6 +217,7 @@ task automatic test_first_full_rate();
     reg_value(RegWalkLimits, data);
     figure("first_full_rate_walk_limits", data);
   end
+  ct_check(load >= 0.95, $sformatf("load %0.4f at the first FULL, the specification's target is 0.95", load));
 endtask
 
 // TENANT ISOLATION

@@ -104,8 +104,8 @@ The interface is specified in `doc/conntrack/interface.rst` and the design in `d
 | Idle latency, key handshake to result valid | at most 20 cycles | 13 cycles (V4 and V6) | `make test`, `ct_latency_v4_s121`, `_v6_s122` |
 | Keys per cycle, one TCP flow offered every cycle | at least 0.90 | 0.9385 (V4 and V6) | `make test`, `ct_one_flow_v4_s123`, `_v6_s124` |
 | Keys per cycle, table 85% full, 5% creating, both directions, default scan pace, 100,000 cycles | at least 0.70 | 0.857 (V4), 0.845 (V6) | `make test`, `ct_loaded_traffic_v4_s125`, `_v6_s126` |
-| Load at the first `FULL`, random creates paced as the specification states, full size | at least 0.95 | 0.968 (V4), 0.966 (V6) | `make test`, `ct_first_full_v4_s127`, `_v6_s128` |
-| The same with creates offered every cycle (no target) | | 0.606 (V4), 0.692 (V6) | `make test`, `ct_first_full_rate_v4_s156`, `_v6_s157` |
+| Load at the first `FULL`, random creates offered every cycle, full size | at least 0.95 | missed: 0.606 (V4), 0.692 (V6) | `make test`, `ct_first_full_rate_v4_s156`, `_v6_s157` |
+| The same with each create offered after the previous result and once the stash is empty (no target) | | 0.968 (V4), 0.966 (V6) | `make test`, `ct_first_full_v4_s127`, `_v6_s128` |
 | `FULL` or `LIMIT` for tenants below their limits beside a tenant creating past its limit and stash cap, table under 0.95 load | none | missed: the first such `FULL` at load 0.826 (V4, 15 results) and 0.844 (V6, 3 results) | `make test`, `ct_isolation_v4_s129`, `_v6_s130` |
 | Aging: no `HIT` past the timeout plus one tick, no removal within the timeout, every expired connection removed within one scan pass | as stated | met, longest wait for removal 16,325 cycles against a pass of 16,384 | `make test`, `ct_aging_v4_s131`, `_v6_s132` |
 | Planted faults, deliberate test bugs | every one killed or waived | 30 of 30 killed | `make mutants` |
