@@ -472,7 +472,7 @@ The stream resynchronizes as follows:
 Update slots and ordering
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``ROW_WRITE``, ``SLOT_WRITE``, ``INDEX_WRITE`` and ``SPILL_WRITE`` each take one pipeline slot, granted at most once per ``UPDATE_GAP`` cycles (register, 2 to 64, default 8). A pending slot is granted within ``UPDATE_GAP`` cycles. The engine holds a command until its slot has passed the bucket stage, so slots come at most once every 7 cycles whatever ``UPDATE_GAP`` says. Index and spill writes take effect where first passes read the index and sample the spill table, and bucket writes where passes read the bucket banks. Slots move through the pipeline in order, so a key sees the index and spill entries as written by every update slot granted before its first pass and by none granted after. A pass reads a bucket row as written by every update slot granted before that pass. Commands are executed in stream order.
+``ROW_WRITE``, ``SLOT_WRITE``, ``INDEX_WRITE`` and ``SPILL_WRITE`` each take one pipeline slot, granted at most once per ``UPDATE_GAP`` cycles (register, 2 to 64, default 8). A pending slot is granted within ``UPDATE_GAP`` cycles. The engine holds a command until its slot has passed the bucket stage, so slots come at most once every 7 cycles whatever ``UPDATE_GAP`` says. One-beat slot commands sent back to back therefore get one slot every 7 cycles, or every ``UPDATE_GAP`` cycles where that is larger, whether lookups are idle or saturate the pipeline. Index and spill writes take effect where first passes read the index and sample the spill table, and bucket writes where passes read the bucket banks. Slots move through the pipeline in order, so a key sees the index and spill entries as written by every update slot granted before its first pass and by none granted after. A pass reads a bucket row as written by every update slot granted before that pass. Commands are executed in stream order.
 
 A key samples the spill table once, with its first pass, and its later passes carry that result, so a ``SPILL_WRITE`` granted between two passes of a chained key is not seen by that key.
 

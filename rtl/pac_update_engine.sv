@@ -88,6 +88,7 @@ module pac_update_engine
   logic                                              command_valid_up2;
   logic           [        ErrBits-1:0]              command_error_up2;
   logic                                              command_drop_up2;
+  logic                                              issued_retire_up2;
   logic                                              issue_load_up2;
   logic                                              staging_release_up2;
 
@@ -103,8 +104,9 @@ module pac_update_engine
   logic                                              issued_granted_q;
   logic                                              issued_control_q;
   pac_control_e                                      issued_control_kind_q;
-  pac_update_t                                       issued_command_q;  // OpNone without a slot
-  logic           [   RowDataWidth-1:0]              issued_row_data_q;
+  logic           [    TenantWidth-1:0]              issued_tenant_q;
+  pac_update_t                                       issued_command_q;  // no reset
+  logic           [   RowDataWidth-1:0]              issued_row_data_q;  // no reset
   logic                                              issue_control_up2;
   pac_update_t                                       issue_command_up2;
   logic           [   RowDataWidth-1:0]              issue_row_data_up2;
@@ -117,7 +119,10 @@ module pac_update_engine
 
   // PORT READY
   assign staging_release_up2 = issue_load_up2 || command_drop_up2;
-  assign update_tready = rst_n && !command_valid_up1 && (!command_valid_up2 || staging_release_up2);
+  // A load in a retire cycle frees the staging buffer without raising update_tready, which
+  // keeps the port ready off the pipeline. The next beat is taken a cycle later.
+  assign update_tready = rst_n && !command_valid_up1
+      && (!command_valid_up2 || command_drop_up2 || !issued_valid_q);
   assign beat_fire_up0 = update_tvalid && update_tready;
 
   // RECEIVE
@@ -282,7 +287,11 @@ module pac_update_engine
   end
 
   assign command_drop_up2 = command_valid_up2 && command_error_up2 != '0;
-  assign issue_load_up2 = command_valid_up2 && command_error_up2 == '0 && !issued_valid_q;
+  // A command can load in the retire cycle of the one before, because the row write lands on
+  // the edge that ends that cycle.
+  assign issued_retire_up2 = issued_granted_q && bm_upd_retire;
+  assign issue_load_up2 = command_valid_up2 && command_error_up2 == '0
+      && (!issued_valid_q || issued_retire_up2);
 
   // ISSUE
   assign issue_control_up2 = staged_header.opcode inside {OpEpochFlip, OpFence};
@@ -323,45 +332,49 @@ module pac_update_engine
     endcase
   end
 
-  // upd_command is these flops alone, because the RAM controls downstream decode its
-  // opcode late in the cycle. A retired slot command clears the opcode here instead of
-  // through a gate on the port.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issued_valid_q        <= 1'b0;
       issued_granted_q      <= 1'b0;
       issued_control_q      <= 1'b0;
       issued_control_kind_q <= ControlFence;
-      issued_command_q      <= '0;
+      issued_tenant_q       <= '0;
     end else if (issue_load_up2) begin
       issued_valid_q        <= 1'b1;
       issued_granted_q      <= 1'b0;
       issued_control_q      <= issue_control_up2;
       issued_control_kind_q <= (staged_header.opcode == OpEpochFlip) ? ControlFlip : ControlFence;
-      issued_command_q      <= issue_command_up2;
+      issued_tenant_q       <= staged_header.tenant;
     end else if (upd_sched_slot_request && sched_upd_slot_grant_sc0) begin
       issued_granted_q <= 1'b1;
-    end else if (issued_granted_q && bm_upd_retire) begin
-      issued_valid_q          <= 1'b0;
-      issued_granted_q        <= 1'b0;
-      issued_command_q.opcode <= OpNone;
+    end else if (issued_retire_up2) begin
+      issued_valid_q   <= 1'b0;
+      issued_granted_q <= 1'b0;
     end else if (upd_sched_control_valid && sched_upd_control_ready) begin
       issued_valid_q <= 1'b0;
     end
   end
 
+  // upd_command is these flops alone and has no reset, because it drives RAM address and data
+  // pins downstream and a reset late in a cycle must not move a write the macros are taking.
+  // Consumers qualify it with their slot kind. A retired command clears its opcode here.
   always_ff @(posedge clk) begin
     if (issue_load_up2) begin
+      issued_command_q  <= issue_command_up2;
       issued_row_data_q <= issue_row_data_up2;
+    end else if (issued_retire_up2) begin
+      issued_command_q.opcode <= OpNone;
     end
   end
 
   // SCHEDULER REQUESTS
+  // The request tenant is a reset copy, because the scheduler decodes its pending bits
+  // ahead of the request valid.
   assign upd_sched_slot_request = issued_valid_q && !issued_control_q && !issued_granted_q;
-  assign upd_sched_slot_tenant = issued_command_q.tenant;
+  assign upd_sched_slot_tenant = issued_tenant_q;
   assign upd_sched_control_valid = issued_valid_q && issued_control_q;
   assign upd_sched_control_kind = issued_control_kind_q;
-  assign upd_sched_control_tenant = issued_command_q.tenant;
+  assign upd_sched_control_tenant = issued_tenant_q;
 
   assign upd_command = issued_command_q;
   assign upd_row_data = issued_row_data_q;

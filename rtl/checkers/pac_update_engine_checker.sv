@@ -26,6 +26,7 @@ module pac_update_engine_checker
     input logic                               command_valid_up1,
     input logic                               command_valid_up2,
     input logic                               command_drop_up2,
+    input logic                               issue_load_up2,
     input logic         [                1:0] error_count_q
 );
 
@@ -47,6 +48,17 @@ module pac_update_engine_checker
     end
   end
 
+  // A command is shown from the first issue after reset on
+  logic issued_since_reset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_since_reset_q <= 1'b0;
+    end else if (issue_load_up2) begin
+      issued_since_reset_q <= 1'b1;
+    end
+  end
+
   // RESET
   a_ready_low_in_reset :
   assert property (disable iff (1'b0) !rst_n |-> !update_tready)
@@ -54,15 +66,19 @@ module pac_update_engine_checker
 
   a_outputs_known :
   assert property (!$isunknown(
-      {
-        update_tready,
-        upd_sched_slot_request,
-        upd_sched_control_valid,
-        upd_regs_error,
-        upd_command.opcode
-      }
+      {update_tready, upd_sched_slot_request, upd_sched_control_valid, upd_regs_error}
   ))
   else $error("update engine control output unknown");
+
+  a_opcode_known :
+  assert property (issued_since_reset_q |-> !$isunknown(upd_command.opcode))
+  else $error("update opcode unknown after a command was issued");
+
+  a_command_known :
+  assert property (upd_sched_slot_request || slot_in_flight_q |-> !$isunknown(
+      {upd_command, upd_row_data}
+  ))
+  else $error("slot command or row data unknown");
 
   // UPDATE STREAM, SOURCE RULES
   a_stream_held :
@@ -96,8 +112,36 @@ module pac_update_engine_checker
   else $error("update command changed between grant and retire");
 
   a_idle_opcode :
-  assert property (!upd_sched_slot_request && !slot_in_flight_q |-> upd_command.opcode == OpNone)
+  assert property (issued_since_reset_q && !upd_sched_slot_request && !slot_in_flight_q
+                   |-> upd_command.opcode == OpNone)
   else $error("opcode %0d shown with no slot command", upd_command.opcode);
+
+  a_load_between_slots :
+  assert property (issue_load_up2 |-> !upd_sched_slot_request && !upd_sched_control_valid
+                   && (!slot_in_flight_q || bm_upd_retire))
+  else $error("command loaded over a pending or flying slot");
+
+  a_command_changes_on_load :
+  assert property (issued_since_reset_q && !issue_load_up2 && !(slot_in_flight_q && bm_upd_retire)
+                   |=> $stable(
+      {upd_command, upd_row_data}
+  ))
+  else $error("update command changed without a load or a retire");
+
+  a_retire_clears_opcode :
+  assert property (slot_in_flight_q && bm_upd_retire && !issue_load_up2 |=>
+                   upd_command.opcode == OpNone && $stable(
+      {
+        upd_command.tenant,
+        upd_command.row,
+        upd_command.bank_mask,
+        upd_command.index_address,
+        upd_command.index_entry,
+        upd_command.spill_entry,
+        upd_row_data
+      }
+  ))
+  else $error("retire changed more of the command than its opcode");
 
   a_retire_needs_slot :
   assert property (bm_upd_retire |-> slot_in_flight_q)

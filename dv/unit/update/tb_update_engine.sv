@@ -12,6 +12,10 @@ module tb_update_engine;
   localparam int RandomPhases = 12;
   localparam int CommandsPerPhase = 300;
   localparam int RetireDelayMax = 10;
+  localparam int GrantToRetire = 6;  // SC0 to BK0
+  localparam int SlotSpacingMin = 7;  // cycles between slots, whatever UPDATE_GAP says
+  localparam int SpacingCommands = 24;
+  localparam int UpdateGapMax = 64;
 
   // FAULTS A COMMAND CAN CARRY
   typedef enum int {
@@ -105,7 +109,9 @@ module tb_update_engine;
   int unsigned valid_percent;
   int unsigned grant_percent;
   int unsigned ready_percent;
+  int unsigned retire_delay_min;
   int unsigned retire_delay_max;
+  int unsigned update_gap;
 
   // SCHEDULER MODEL STATE
   bit slot_in_flight;
@@ -113,6 +119,15 @@ module tb_update_engine;
   pac_update_t flight_command;
   logic [RowDataWidth-1:0] flight_row_data;
   bit stream_holding;
+  int last_grant_cycle;
+  bit record_grants;
+  int grant_cycles[$];
+
+  // RESET STATE
+  bit command_issued;  // since the last reset
+  bit payload_held;  // no command issued yet since the last reset
+  pac_update_t reset_command;
+  logic [RowDataWidth-1:0] reset_row_data;
 
   // STATISTICS
   int unsigned cycle;
@@ -304,6 +319,7 @@ module tb_update_engine;
     slot_in_flight   = 1'b0;
     retire_countdown = 0;
     stream_holding   = 1'b0;
+    last_grant_cycle = -UpdateGapMax;
   endtask
 
   // COMMAND GENERATOR
@@ -473,6 +489,16 @@ module tb_update_engine;
     end
   endtask
 
+  // One valid region per tenant inside the index, so no INDEX_WRITE is refused
+  task automatic open_epoch_sets();
+    for (int tenant = 0; tenant < Tenants; tenant++) begin
+      regs_epoch_cfg[tenant][0] = '0;
+      regs_epoch_cfg[tenant][0].valid = 1'b1;
+      regs_epoch_cfg[tenant][0].width = IndexWidthFieldWidth'(IndexWidthMin);
+      regs_epoch_cfg[tenant][1] = '0;
+    end
+  endtask
+
   // PER-CYCLE STIMULUS AND SCOREBOARD
   task automatic drive_stream();
     logic [CommandBits-1:0] noise;
@@ -547,14 +573,29 @@ module tb_update_engine;
     opcodes_issued[(item.kind==ControlFlip)?5 : 6]++;
   endtask
 
+  // The issued command has no reset, so it must come through a reset unchanged and show
+  // OpNone outside a slot only once a command has been issued after the reset.
+  task automatic check_issued_command();
+    if (upd_sched_slot_request || upd_sched_control_valid) begin
+      command_issued = 1'b1;
+      payload_held   = 1'b0;
+    end
+    if (payload_held && (upd_command !== reset_command || upd_row_data !== reset_row_data)) begin
+      report_error("issued command changed by a reset");
+      payload_held = 1'b0;
+    end
+    if (command_issued && !slot_in_flight && !upd_sched_slot_request
+        && upd_command.opcode != OpNone) begin
+      report_error($sformatf("opcode %0d shown with no slot command", upd_command.opcode));
+    end
+  endtask
+
   task automatic drive_scheduler();
+    bit gap_met;
     sched_upd_slot_grant_sc0 = 1'b0;
     bm_upd_retire = 1'b0;
     sched_upd_control_ready = 1'b0;
-
-    if (!slot_in_flight && !upd_sched_slot_request && upd_command.opcode != OpNone) begin
-      report_error($sformatf("opcode %0d shown with no slot command", upd_command.opcode));
-    end
+    gap_met = int'(cycle) - last_grant_cycle >= int'(update_gap);
 
     if (slot_in_flight) begin
       if (upd_command != flight_command || upd_row_data != flight_row_data) begin
@@ -569,13 +610,15 @@ module tb_update_engine;
       end else begin
         retire_countdown--;
       end
-    end else if (upd_sched_slot_request && chance(grant_percent)) begin
+    end else if (upd_sched_slot_request && gap_met && chance(grant_percent)) begin
       sched_upd_slot_grant_sc0 = 1'b1;
       check_slot(upd_command, upd_row_data);
       flight_command   = upd_command;
       flight_row_data  = upd_row_data;
       slot_in_flight   = 1'b1;
-      retire_countdown = $urandom_range(retire_delay_max, 0);
+      retire_countdown = $urandom_range(retire_delay_max, retire_delay_min);
+      last_grant_cycle = int'(cycle);
+      if (record_grants) grant_cycles.push_back(int'(cycle));
     end
 
     if (upd_sched_control_valid) begin
@@ -621,8 +664,10 @@ module tb_update_engine;
       sched_upd_control_ready = 1'b0;
       update_tvalid = 1'b0;
       after_reset = 1'b1;
+      command_issued = 1'b0;
     end else begin
       check_errors();
+      check_issued_command();
       drive_scheduler();
       drive_stream();
       if (after_reset) begin
@@ -646,7 +691,9 @@ module tb_update_engine;
     valid_percent = valid;
     grant_percent = grant;
     ready_percent = ready;
+    retire_delay_min = 0;
     retire_delay_max = retire_max;
+    update_gap = 1;
   endtask
 
   task automatic wait_cycles(int unsigned count);
@@ -680,12 +727,22 @@ module tb_update_engine;
     end
   endtask
 
-  // Reset is applied just after a falling edge, so it discards what the model took there.
-  task automatic apply_reset(int unsigned length);
-    @(negedge clk);
-    #0.2;
+  task automatic assert_reset();
     rst_n = 1'b0;
     clear_model();
+    command_issued = 1'b0;
+    payload_held   = 1'b1;
+    reset_command  = upd_command;
+    reset_row_data = upd_row_data;
+  endtask
+
+  // Reset is applied after a falling edge, early or just ahead of the rising edge, so it
+  // discards what the model took there.
+  task automatic apply_reset(int unsigned length);
+    @(negedge clk);
+    if (chance(50)) #0.2;
+    else #0.9;
+    assert_reset();
     resets++;
     repeat (length) @(negedge clk);
     #0.2;
@@ -721,9 +778,64 @@ module tb_update_engine;
     drain("two commands held");
   endtask
 
+  // Back-to-back one-beat slot commands must get a slot every 7 cycles, or every UPDATE_GAP
+  // cycles where that is larger. The scheduler model grants as soon as the gap allows and
+  // retires each slot when it reaches BK0.
+  task automatic slot_spacing();
+    int gaps[$];
+    int opcodes[$];
+    int expected;
+    int span;
+    int mismatches;
+    gaps = '{2, 3, 4, 5, 6, 7, 8, 9, 13, UpdateGapMax};
+    for (int opcode = 1; opcode <= 4; opcode++) begin
+      if (command_beats(opcode) == 1) opcodes.push_back(opcode);
+    end
+    open_epoch_sets();
+    foreach (gaps[index]) begin
+      set_knobs(100, 100, 100, GrantToRetire - 1);
+      retire_delay_min = GrantToRetire - 1;
+      update_gap = gaps[index];
+      expected = (gaps[index] > SlotSpacingMin) ? gaps[index] : SlotSpacingMin;
+      grant_cycles.delete();
+      record_grants = 1'b1;
+      for (int command = 0; command < SpacingCommands; command++) begin
+        add_command(opcodes[$urandom_range(opcodes.size()-1, 0)], FaultNone);
+      end
+      drain("slot spacing");
+      record_grants = 1'b0;
+      if (grant_cycles.size() != SpacingCommands) begin
+        report_error($sformatf(
+                     "slot spacing at gap %0d: %0d of %0d slots granted",
+                     gaps[index],
+                     grant_cycles.size(),
+                     SpacingCommands
+                     ));
+        continue;
+      end
+      mismatches = 0;
+      for (int slot = 1; slot < SpacingCommands; slot++) begin
+        if (grant_cycles[slot] - grant_cycles[slot-1] != expected) mismatches++;
+      end
+      span = grant_cycles[SpacingCommands-1] - grant_cycles[0];
+      $display("tb_update_engine: gap %0d, one slot every %0.2f cycles, expected %0d", gaps[index],
+               real'(span) / (SpacingCommands - 1), expected);
+      if (mismatches != 0) begin
+        report_error($sformatf(
+                     "slot spacing at gap %0d: %0d of %0d spacings differ from %0d cycles",
+                     gaps[index],
+                     mismatches,
+                     SpacingCommands - 1,
+                     expected
+                     ));
+      end
+    end
+  endtask
+
   task automatic random_phase(int unsigned fault_percent);
     set_knobs($urandom_range(100, 30), $urandom_range(100, 10), $urandom_range(100, 10),
               $urandom_range(RetireDelayMax, 0));
+    update_gap = $urandom_range(10, 1);
     for (int index = 0; index < CommandsPerPhase; index++) begin
       add_random_command(fault_percent);
       if (send_queue.size() > 40) begin
@@ -736,6 +848,7 @@ module tb_update_engine;
   task automatic reset_phase();
     set_knobs($urandom_range(100, 50), $urandom_range(100, 20), $urandom_range(100, 20),
               $urandom_range(RetireDelayMax, 0));
+    update_gap = $urandom_range(10, 1);
     for (int index = 0; index < 60; index++) add_random_command(20);
     wait_cycles($urandom_range(120, 5));
     apply_reset($urandom_range(4, 1));
@@ -749,7 +862,7 @@ module tb_update_engine;
     // a falling edge on the reset, so flops that start at random see it before any clock
     rst_n = 1'b1;
     #0.1;
-    rst_n = 1'b0;
+    assert_reset();
     update_tvalid = 1'b0;
     update_tdata = '0;
     update_tlast = 1'b0;
@@ -757,7 +870,6 @@ module tb_update_engine;
     sched_upd_slot_grant_sc0 = 1'b0;
     sched_upd_control_ready = 1'b0;
     bm_upd_retire = 1'b0;
-    clear_model();
     random_epoch_sets();
     set_knobs(100, 100, 100, 6);
     wait_cycles(4);
@@ -766,6 +878,7 @@ module tb_update_engine;
 
     directed_kinds();
     two_commands_held();
+    slot_spacing();
     for (int phase = 0; phase < RandomPhases; phase++) begin
       random_epoch_sets();
       random_phase((phase % 3 == 0) ? 0 : (phase % 3 == 1) ? 25 : 70);
