@@ -7,6 +7,7 @@ module pac_bucket_match
     input  logic                             clk,
     input  logic                             rst_n,
     input  pac_pass_t                        ix_bm_pass_bk0,
+    input  logic                             ix_update_select_bk0,
     input  pac_update_t                      upd_command,
     input  logic          [RowDataWidth-1:0] upd_row_data,
     input  pac_match_t                       spill_bm_match_rs0,
@@ -80,10 +81,13 @@ module pac_bucket_match
   logic [       Banks-1:0][RamAddrWidth-1:0] bank_address_bk0;
   logic [RowDataWidth-1:0]                   row_bk1;
 
+  // The write pins are ANDs of both kind bits, which a reset can only lower. The address
+  // select is the index stage's flop without reset, never the kind or the write pin, so a
+  // reset just before an edge cannot move a row write to the row of the pass.
   always_comb begin
     for (int b = 0; b < Banks; b++) begin
       bank_enable_bk0[b] = read_bk0 || write_bk0[b];
-      if (write_bk0[b]) begin
+      if (ix_update_select_bk0) begin
         bank_address_bk0[b] = upd_command.row[RamAddrWidth-1:0];
       end else begin
         bank_address_bk0[b] = ix_bm_pass_bk0.chain.row[RamAddrWidth-1:0];

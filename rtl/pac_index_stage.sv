@@ -8,11 +8,13 @@ module pac_index_stage
     input  logic        clk,
     input  logic        rst_n,
     input  pac_pass_t   ks_pass_ix0,
+    input  logic        ks_update_select_ix0,
     // Only the index write fields of the command are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input  pac_update_t upd_command,
     /* verilator lint_on UNUSEDSIGNAL */
-    output pac_pass_t   ix_bm_pass_bk0
+    output pac_pass_t   ix_bm_pass_bk0,
+    output logic        ix_update_select_bk0
 );
 
   localparam int IndexRamAddrWidth = $clog2(INDEX_DEPTH);
@@ -23,30 +25,27 @@ module pac_index_stage
   // IX0 INDEX ACCESS
   logic                                     read_ix0;
   logic                                     write_ix0;
-  logic                                     write_address_ix0;
-  logic                                     write_pin_ix0;
+  logic                                     enable_ix0;
   logic             [IndexRamAddrWidth-1:0] index_address_ix0;
   pac_index_entry_t                         index_entry_ix1;
 
+  // A reset can clear the slot kind just before an edge. The write pin is the AND of both
+  // kind bits, which a reset can only lower. The address select is the key select's flop
+  // without reset, never the kind or the write pin, so a write keeps its address.
   assign read_ix0 = ks_pass_ix0.kind == PassFirst && !ks_pass_ix0.disabled && !ks_pass_ix0.error;
   assign write_ix0 = ks_pass_ix0.kind == PassUpdate && upd_command.opcode == OpIndexWrite;
-
-  // Address, enable and write pin each fan out to every macro of the RAM, so none of
-  // them passes through another. The address select is the upper bit of the registered
-  // slot kind alone, and the write pin only tells a first pass from an update slot,
-  // which is all it needs while the enable is high.
-  assign write_address_ix0 = ks_pass_ix0.kind inside {PassNext, PassUpdate};
-  assign index_address_ix0 = write_address_ix0 ? upd_command.index_address[IndexRamAddrWidth-1:0]
-                                               : ks_pass_ix0.index_address[IndexRamAddrWidth-1:0];
-  assign write_pin_ix0 = ks_pass_ix0.kind != PassFirst;
+  assign enable_ix0 = read_ix0 || write_ix0;
+  assign index_address_ix0 = ks_update_select_ix0
+                           ? upd_command.index_address[IndexRamAddrWidth-1:0]
+                           : ks_pass_ix0.index_address[IndexRamAddrWidth-1:0];
 
   pac_ram_sp #(
       .DEPTH(INDEX_DEPTH),
       .WIDTH(IndexEntryWidth)
   ) u_index_ram (
       .clk       (clk),
-      .enable    (read_ix0 || write_ix0),
-      .write     (write_pin_ix0),
+      .enable    (enable_ix0),
+      .write     (write_ix0),
       .address   (index_address_ix0),
       .write_data(upd_command.index_entry),
       .read_data (index_entry_ix1)
@@ -111,6 +110,12 @@ module pac_index_stage
     if (kind_ix1 != PassNone) begin
       pass_bk0 <= pass_next_ix1;
     end
+  end
+
+  // The bank address select has no reset, because a reset in mid-cycle must not move the
+  // address of a row write. It is loaded every cycle and is known one edge into reset.
+  always_ff @(posedge clk) begin
+    ix_update_select_bk0 <= kind_ix1 == PassUpdate;
   end
 
   always_comb begin

@@ -8,7 +8,8 @@ module pac_key_select
     input  pac_epoch_cfg_t  [Tenants-1:0][1:0] regs_epoch_cfg,
     input  logic            [Tenants-1:0]      regs_active_epoch,
     input  pac_pass_t                          kb_ks_pass_ks0,
-    output pac_pass_t                          ks_pass_ix0
+    output pac_pass_t                          ks_pass_ix0,
+    output logic                               ks_update_select_ix0
 );
 
   // KS0 TENANT CONFIGURATION
@@ -109,6 +110,12 @@ module pac_key_select
     if (occupied_ks1) begin
       pass_ix0 <= pass_next_ks1;
     end
+  end
+
+  // The index address select has no reset, because a reset in mid-cycle must not move the
+  // address of an index write. It is loaded every cycle and is known one edge into reset.
+  always_ff @(posedge clk) begin
+    ks_update_select_ix0 <= kind_ks1 == PassUpdate;
   end
 
   always_comb begin

@@ -116,7 +116,9 @@ module pac_top
   // PIPELINE
   pac_pass_t                             kb_ks_pass_ks0;
   pac_pass_t                             ks_pass_ix0;
+  logic                                  ks_update_select_ix0;
   pac_pass_t                             ix_bm_pass_bk0;
+  logic                                  ix_update_select_bk0;
   pac_match_t                            spill_bm_match_rs0;
   logic                                  spill_bm_valid_rs0;
   logic            [EntryWidth-1:0]      spill_bm_entry_rs0;
@@ -195,13 +197,14 @@ module pac_top
 
   // KEY SELECT
   pac_key_select u_key_select (
-    .clk              (clk),
-    .rst_n            (rst_n_sync),
-    .regs_tenant_cfg  (regs_tenant_cfg),
-    .regs_epoch_cfg   (regs_epoch_cfg),
-    .regs_active_epoch(regs_active_epoch),
-    .kb_ks_pass_ks0   (kb_ks_pass_ks0),
-    .ks_pass_ix0      (ks_pass_ix0)
+    .clk                 (clk),
+    .rst_n               (rst_n_sync),
+    .regs_tenant_cfg     (regs_tenant_cfg),
+    .regs_epoch_cfg      (regs_epoch_cfg),
+    .regs_active_epoch   (regs_active_epoch),
+    .kb_ks_pass_ks0      (kb_ks_pass_ks0),
+    .ks_pass_ix0         (ks_pass_ix0),
+    .ks_update_select_ix0(ks_update_select_ix0)
   );
 
   // INDEX STAGE
@@ -209,11 +212,13 @@ module pac_top
     .BUCKET_ROWS(BUCKET_ROWS),
     .INDEX_DEPTH(INDEX_DEPTH)
   ) u_index_stage (
-    .clk           (clk),
-    .rst_n         (rst_n_sync),
-    .ks_pass_ix0   (ks_pass_ix0),
-    .upd_command   (upd_command),
-    .ix_bm_pass_bk0(ix_bm_pass_bk0)
+    .clk                 (clk),
+    .rst_n               (rst_n_sync),
+    .ks_pass_ix0         (ks_pass_ix0),
+    .ks_update_select_ix0(ks_update_select_ix0),
+    .upd_command         (upd_command),
+    .ix_bm_pass_bk0      (ix_bm_pass_bk0),
+    .ix_update_select_bk0(ix_update_select_bk0)
   );
 
   // SPILL TABLE
@@ -232,16 +237,17 @@ module pac_top
   pac_bucket_match #(
     .BUCKET_ROWS(BUCKET_ROWS)
   ) u_bucket_match (
-    .clk               (clk),
-    .rst_n             (rst_n_sync),
-    .ix_bm_pass_bk0    (ix_bm_pass_bk0),
-    .upd_command       (upd_command),
-    .upd_row_data      (upd_row_data),
-    .spill_bm_match_rs0(spill_bm_match_rs0),
-    .spill_bm_valid_rs0(spill_bm_valid_rs0),
-    .spill_bm_entry_rs0(spill_bm_entry_rs0),
-    .bm_upd_retire     (bm_upd_retire),
-    .bm_complete_rb0   (bm_complete_rb0)
+    .clk                 (clk),
+    .rst_n               (rst_n_sync),
+    .ix_bm_pass_bk0      (ix_bm_pass_bk0),
+    .ix_update_select_bk0(ix_update_select_bk0),
+    .upd_command         (upd_command),
+    .upd_row_data        (upd_row_data),
+    .spill_bm_match_rs0  (spill_bm_match_rs0),
+    .spill_bm_valid_rs0  (spill_bm_valid_rs0),
+    .spill_bm_entry_rs0  (spill_bm_entry_rs0),
+    .bm_upd_retire       (bm_upd_retire),
+    .bm_complete_rb0     (bm_complete_rb0)
   );
 
   // RESULT REORDER

@@ -7,22 +7,39 @@ module pac_bucket_match_checker
 #(
     parameter int BUCKET_ROWS = 4096
 ) (
-    input logic                           clk,
-    input logic                           rst_n,
-    input pac_pass_t                      ix_bm_pass_bk0,
-    input pac_update_t                    upd_command,
-    input pac_match_t                     spill_bm_match_rs0,
-    input logic                           spill_bm_valid_rs0,
-    input logic          [EntryWidth-1:0] spill_bm_entry_rs0,
-    input logic                           bm_upd_retire,
-    input pac_complete_t                  bm_complete_rb0,
-    input logic          [     Slots-1:0] first_cm2
+    input logic                                                    clk,
+    input logic                                                    rst_n,
+    input pac_pass_t                                               ix_bm_pass_bk0,
+    input logic                                                    ix_update_select_bk0,
+    input pac_update_t                                             upd_command,
+    input pac_match_t                                              spill_bm_match_rs0,
+    input logic                                                    spill_bm_valid_rs0,
+    input logic          [EntryWidth-1:0]                          spill_bm_entry_rs0,
+    input logic                                                    bm_upd_retire,
+    input pac_complete_t                                           bm_complete_rb0,
+    input logic          [     Slots-1:0]                          first_cm2,
+    input logic          [     Banks-1:0]                          write_bk0,
+    input logic          [     Banks-1:0]                          bank_enable_bk0,
+    input logic          [     Banks-1:0][$clog2(BUCKET_ROWS)-1:0] bank_address_bk0
 );
+
+  localparam int RamAddrWidth = $clog2(BUCKET_ROWS);
 
   default clocking @(posedge clk);
   endclocking
 
   default disable iff (!rst_n);
+
+  // An edge has passed since reset
+  logic started_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q <= 1'b0;
+    end else begin
+      started_q <= 1'b1;
+    end
+  end
 
   // PASS DECODE
   logic         lookup_bk0;
@@ -53,6 +70,19 @@ module pac_bucket_match_checker
 
   a_write_row_in_range :
   assert property (row_update_bk0 |-> (32'(upd_command.row) < BUCKET_ROWS));
+
+  // BANK PINS
+  // The address select has no reset, so it can differ from the kind until the first edge
+  a_update_select :
+  assert property (started_q |-> ix_update_select_bk0 == (ix_bm_pass_bk0.kind == PassUpdate));
+
+  for (genvar b = 0; b < Banks; b++) begin : g_bank
+    a_write_enabled :
+    assert property (write_bk0[b] |-> bank_enable_bk0[b]);
+
+    a_write_address :
+    assert property (write_bk0[b] |-> bank_address_bk0[b] == upd_command.row[RamAddrWidth-1:0]);
+  end
 
   // UPDATE RETIRE
   a_retire_on_marker :

@@ -5,19 +5,24 @@ module pac_index_stage_checker
     parameter int BUCKET_ROWS = 4096,
     parameter int INDEX_DEPTH = 65536
 ) (
-    input logic        clk,
-    input logic        rst_n,
-    input pac_pass_t   ks_pass_ix0,
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input pac_pass_t                             ks_pass_ix0,
+    input logic                                  ks_update_select_ix0,
     // Only the index write fields of the command are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input pac_update_t upd_command,
+    input pac_update_t                           upd_command,
     /* verilator lint_on UNUSEDSIGNAL */
-    input pac_pass_t   ix_bm_pass_bk0,
-    input logic        read_ix0,
-    input logic        write_ix0
+    input pac_pass_t                             ix_bm_pass_bk0,
+    input logic                                  ix_update_select_bk0,
+    input logic                                  read_ix0,
+    input logic                                  write_ix0,
+    input logic                                  enable_ix0,
+    input logic        [$clog2(INDEX_DEPTH)-1:0] index_address_ix0
 );
 
   localparam int Last = Ix0ToBk0 - 1;
+  localparam int IndexRamAddrWidth = $clog2(INDEX_DEPTH);
 
   default clocking @(posedge clk);
   endclocking
@@ -72,6 +77,27 @@ module pac_index_stage_checker
   a_write_known :
   assert property (write_ix0 |-> !$isunknown({upd_command.index_address, upd_command.index_entry}))
   else $error("index write with unknown address or entry");
+
+  // RAM PINS
+  // The address selects have no reset, so they can differ from the kind until the first edge
+  a_write_enabled :
+  assert property (write_ix0 |-> enable_ix0)
+  else $error("index write pin high with the enable low");
+
+  a_write_address :
+  assert property (write_ix0
+                   |-> index_address_ix0 == upd_command.index_address[IndexRamAddrWidth-1:0])
+  else
+    $error("index write at %h, command address %h", index_address_ix0, upd_command.index_address);
+
+  a_input_select :
+  assert property (history_q[0] |-> ks_update_select_ix0 == (ks_pass_ix0.kind == PassUpdate))
+  else $error("ks_update_select_ix0 %b with slot kind %0d", ks_update_select_ix0, ks_pass_ix0.kind);
+
+  a_output_select :
+  assert property (history_q[0] |-> ix_update_select_bk0 == (ix_bm_pass_bk0.kind == PassUpdate))
+  else
+    $error("ix_update_select_bk0 %b with slot kind %0d", ix_update_select_bk0, ix_bm_pass_bk0.kind);
 
   // SLOT FLOW
   a_kind_known :

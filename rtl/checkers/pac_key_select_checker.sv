@@ -8,7 +8,8 @@ module pac_key_select_checker
     input pac_epoch_cfg_t  [Tenants-1:0][1:0] regs_epoch_cfg,
     input logic            [Tenants-1:0]      regs_active_epoch,
     input pac_pass_t                          kb_ks_pass_ks0,
-    input pac_pass_t                          ks_pass_ix0
+    input pac_pass_t                          ks_pass_ix0,
+    input logic                               ks_update_select_ix0
 );
 
   localparam int Last = Ks0ToIx0 - 1;
@@ -89,6 +90,11 @@ module pac_key_select_checker
   assert property (settled_ix0 && (ks_pass_ix0.kind == PassNext || ks_pass_ix0.kind == PassUpdate)
                    |-> ks_pass_ix0 == sent_ix0)
   else $error("next pass or update marker changed in key selection");
+
+  // The select has no reset, so it can differ from the kind until the first edge
+  a_update_select :
+  assert property (history_q[0] |-> ks_update_select_ix0 == (ks_pass_ix0.kind == PassUpdate))
+  else $error("ks_update_select_ix0 %b with slot kind %0d", ks_update_select_ix0, ks_pass_ix0.kind);
 
   // FIRST PASSES
   a_first_fields :

@@ -26,28 +26,33 @@ module front_pipeline_case
   logic            [Tenants-1:0]      regs_active_epoch;
   pac_pass_t                          kb_ks_pass_ks0;
   pac_pass_t                          ks_pass_ix0;
+  logic                               ks_update_select_ix0;
   pac_pass_t                          ix_bm_pass_bk0;
+  logic                               ix_update_select_bk0;
   pac_update_t                        upd_command;
 
   pac_key_select u_key_select (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .regs_tenant_cfg  (regs_tenant_cfg),
-      .regs_epoch_cfg   (regs_epoch_cfg),
-      .regs_active_epoch(regs_active_epoch),
-      .kb_ks_pass_ks0   (kb_ks_pass_ks0),
-      .ks_pass_ix0      (ks_pass_ix0)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .regs_tenant_cfg     (regs_tenant_cfg),
+      .regs_epoch_cfg      (regs_epoch_cfg),
+      .regs_active_epoch   (regs_active_epoch),
+      .kb_ks_pass_ks0      (kb_ks_pass_ks0),
+      .ks_pass_ix0         (ks_pass_ix0),
+      .ks_update_select_ix0(ks_update_select_ix0)
   );
 
   pac_index_stage #(
       .BUCKET_ROWS(BUCKET_ROWS),
       .INDEX_DEPTH(INDEX_DEPTH)
   ) u_index_stage (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .ks_pass_ix0   (ks_pass_ix0),
-      .upd_command   (upd_command),
-      .ix_bm_pass_bk0(ix_bm_pass_bk0)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ks_pass_ix0         (ks_pass_ix0),
+      .ks_update_select_ix0(ks_update_select_ix0),
+      .upd_command         (upd_command),
+      .ix_bm_pass_bk0      (ix_bm_pass_bk0),
+      .ix_update_select_bk0(ix_update_select_bk0)
   );
 
   // MODEL STATE
@@ -320,13 +325,21 @@ module front_pipeline_case
     compare("ks_pass_ix0", ks_pass_ix0, expect_ix0[(cycle-Ks0ToIx0)%History], 1'b0);
     compare("ix_bm_pass_bk0", ix_bm_pass_bk0, expect_bk0[(cycle-Ks0ToIx0-Ix0ToBk0)%History], 1'b1);
     seen = expect_ix0[(cycle-Ks0ToIx0)%History];
+    // The write pin is high for index writes alone, so that a reset can only lower it
     if (u_index_stage.u_index_ram.enable !== seen.ram_enable
-        || (seen.ram_enable && u_index_stage.u_index_ram.write !== seen.ram_write)) begin
+        || u_index_stage.u_index_ram.write !== seen.ram_write) begin
       failures++;
       $error("index RAM cycle %0d: enable %b write %b, expected %b %b", cycle,
              u_index_stage.u_index_ram.enable, u_index_stage.u_index_ram.write, seen.ram_enable,
              seen.ram_write);
     end
+    if (seen.ram_write
+        && u_index_stage.u_index_ram.address !== IndexRamAddrWidth'(seen.write_address)) begin
+      failures++;
+      $error("index RAM cycle %0d: write at %0d, expected %0d", cycle,
+             u_index_stage.u_index_ram.address, seen.write_address);
+    end
+    check_selects(seen.pass.kind, expect_bk0[(cycle-Ks0ToIx0-Ix0ToBk0)%History].pass.kind);
 
     if (reconfigure >= 0) begin
       randomize_tenant(reconfigure);
@@ -343,6 +356,16 @@ module front_pipeline_case
     kb_ks_pass_ks0 = pass;
     cycle++;
   endtask
+
+  // The address selects follow the slot kinds of IX0 and BK0
+  function automatic void check_selects(pac_pass_kind_e kind_ix0, pac_pass_kind_e kind_bk0);
+    if (ks_update_select_ix0 !== (kind_ix0 == PassUpdate)
+        || ix_update_select_bk0 !== (kind_bk0 == PassUpdate)) begin
+      failures++;
+      $error("cycle %0d: address selects %b %b for slot kinds %0d %0d", cycle,
+             ks_update_select_ix0, ix_update_select_bk0, kind_ix0, kind_bk0);
+    end
+  endfunction
 
   function automatic pac_update_t random_command();
     pac_update_t command;
@@ -412,6 +435,7 @@ module front_pipeline_case
         failures++;
         $error("pipeline slot not empty in reset");
       end
+      check_selects(PassNone, PassNone);
     end
     rst_n = 1'b1;
   endtask

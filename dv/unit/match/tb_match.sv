@@ -26,6 +26,7 @@ module tb_match;
   // DUT SIGNALS
   pac_pass_t                        ks_pass_ix0;
   pac_pass_t                        ix_bm_pass_bk0;
+  logic                             ix_update_select_bk0;
   pac_update_t                      upd_command;
   logic          [RowDataWidth-1:0] upd_row_data;
   pac_match_t                       spill_bm_match_rs0;
@@ -48,17 +49,40 @@ module tb_match;
   pac_bucket_match #(
       .BUCKET_ROWS(BucketRows)
   ) u_bucket_match (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .ix_bm_pass_bk0    (ix_bm_pass_bk0),
-      .upd_command       (upd_command),
-      .upd_row_data      (upd_row_data),
-      .spill_bm_match_rs0(spill_bm_match_rs0),
-      .spill_bm_valid_rs0(spill_bm_valid_rs0),
-      .spill_bm_entry_rs0(spill_bm_entry_rs0),
-      .bm_upd_retire     (bm_upd_retire),
-      .bm_complete_rb0   (bm_complete_rb0)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ix_bm_pass_bk0      (ix_bm_pass_bk0),
+      .ix_update_select_bk0(ix_update_select_bk0),
+      .upd_command         (upd_command),
+      .upd_row_data        (upd_row_data),
+      .spill_bm_match_rs0  (spill_bm_match_rs0),
+      .spill_bm_valid_rs0  (spill_bm_valid_rs0),
+      .spill_bm_entry_rs0  (spill_bm_entry_rs0),
+      .bm_upd_retire       (bm_upd_retire),
+      .bm_complete_rb0     (bm_complete_rb0)
   );
+
+  // BANK ADDRESS SELECT
+  // Driven as the index stage drives it, by a flop without reset that loads the model's
+  // slot kind at IX1 every clock. It therefore holds through a reset until the next edge.
+  logic update_ix1;
+
+  always_ff @(posedge clk) begin
+    ix_update_select_bk0 <= update_ix1;
+  end
+
+  // BANK PINS
+  localparam int BankAddrWidth = $clog2(BucketRows);
+
+  logic [Banks-1:0]                    bank_enable;
+  logic [Banks-1:0]                    bank_write;
+  logic [Banks-1:0][BankAddrWidth-1:0] bank_address;
+
+  for (genvar b = 0; b < Banks; b++) begin : g_bank_pins
+    assign bank_enable[b]  = u_bucket_match.g_bank[b].u_bank.enable;
+    assign bank_write[b]   = u_bucket_match.g_bank[b].u_bank.write;
+    assign bank_address[b] = u_bucket_match.g_bank[b].u_bank.address;
+  end
 
   // MODEL STATE
   typedef struct {
@@ -820,9 +844,10 @@ module tb_match;
   endtask
 
   task automatic step(slot_t slot);
-    pipe_bk0 = pipe_ix1;
-    pipe_ix1 = pipe_ix0;
-    pipe_ix0 = slot;
+    pipe_bk0   = pipe_ix1;
+    pipe_ix1   = pipe_ix0;
+    pipe_ix0   = slot;
+    update_ix1 = pipe_ix1.bk0.kind == PassUpdate;
     model_ix0(pipe_ix0);
     model_bk0(pipe_bk0);
     drive(pipe_ix0, pipe_bk0);
@@ -830,12 +855,49 @@ module tb_match;
     if (bm_upd_retire !== retire_expect) begin
       fail($sformatf("retire %b, expected %b", bm_upd_retire, retire_expect));
     end
+    check_banks(pipe_bk0);
+  endtask
+
+  // A write pin is high for the banks of a row or slot write alone, so that a reset can
+  // only lower it, and a write goes to the command's row whatever row the pass carries.
+  task automatic check_banks(slot_t slot);
+    pac_pass_t             pass;
+    bit                    read;
+    logic      [Banks-1:0] write;
+    pass = slot.bk0;
+    read = ((pass.kind == PassFirst) || (pass.kind == PassNext))
+        && !pass.disabled && !pass.error && !pass.skip;
+    write = '0;
+    if ((pass.kind == PassUpdate)
+        && ((slot.command.opcode == OpRowWrite) || (slot.command.opcode == OpSlotWrite))) begin
+      write = slot.command.bank_mask;
+    end
+    if ((bank_write !== write) || (bank_enable !== (write | {Banks{read}}))) begin
+      fail($sformatf(
+           "bank enables %b writes %b, expected %b %b",
+           bank_enable,
+           bank_write,
+           write | {Banks{read}},
+           write
+           ));
+    end
+    for (int b = 0; b < Banks; b++) begin
+      if (write[b] && (bank_address[b] !== BankAddrWidth'(slot.command.row))) begin
+        fail($sformatf(
+             "bank %0d written at row %0d, expected %0d", b, bank_address[b], slot.command.row));
+      end
+      if (read && (bank_address[b] !== BankAddrWidth'(pass.chain.row))) begin
+        fail($sformatf("bank %0d read at row %0d, expected %0d", b, bank_address[b], pass.chain.row
+             ));
+      end
+    end
   endtask
 
   task automatic clear_pipeline();
-    pipe_ix0 = bubble_slot();
-    pipe_ix1 = bubble_slot();
-    pipe_bk0 = bubble_slot();
+    pipe_ix0   = bubble_slot();
+    pipe_ix1   = bubble_slot();
+    pipe_bk0   = bubble_slot();
+    update_ix1 = 1'b0;
     for (int i = 0; i < ExpectDepth; i++) begin
       complete_expect[i].valid = 1'b0;
       spill_expect[i].valid = 1'b0;
