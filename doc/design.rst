@@ -159,6 +159,7 @@ Throughput budget
 - 200 Gb/s of 64-byte frames is 297.6 Mpps, or 0.661 keys per cycle at 450 MHz.
 - With all tenants backlogged the scheduler grants a slot every cycle. At the 0.97 passes-per-cycle target line rate holds up to 1.467 passes per key on average, and update slots come out of the same budget.
 - An insert into a sub-table of L rows costs L ``ROW_WRITE`` commands and one ``INDEX_WRITE``, so L + 1 slots and 7L + 1 beats. A four-row chain is 5 slots and 29 beats, which fits in 64 cycles at ``UPDATE_GAP`` 8.
+- The update engine holds a command from its slot's grant at SC0 until the slot reaches BK0, six cycles later, and loads the next command in that cycle, because the row write lands on the edge that ends it. The next slot is requested one cycle later, so back-to-back slot commands get a slot every 7 cycles while ``UPDATE_GAP`` is 7 or less.
 
 Timing hazards
 --------------
@@ -168,6 +169,18 @@ Timing hazards
 - The bank output muxes where a bank is several macros deep.
 - The reorder buffer's 2,048-way ready select per head, which feeds only the registered head ready bit, and the slot decode at RF, which sets one of 8,192 ready bits.
 - The 16-way row select of each reorder RAM, which is registered.
+
+Reset and the memories
+----------------------
+
+The index RAM and the bucket banks keep their contents through a reset, and ``rst_n`` asserts asynchronously, so a reset register can change at any point of a cycle, also just before a clock edge inside the setup and hold window of the macros. Their pins are therefore driven so that a reset can only drop a write, never start one or move it.
+
+- The write pin of each RAM is the AND of both bits of the stage's slot kind (``PassUpdate`` is 11, and a reset clears the kind to 00) with the command's opcode and, for a bank, its bit of the bank mask. A reset can lower it but not raise it.
+- The enable is the read OR the write, so a high write pin always comes with a high enable.
+- The address select, the write address and the write data come from registers without reset: the issued command and its row data in the update engine, the pass registers, and one select bit per stage (``ks_update_select_ix0`` from the key select, ``ix_update_select_bk0`` from the index stage), loaded every cycle with the kind of the slot entering the stage. The select is neither the kind nor the write pin, because those fall in a reset while the macros may still take the old write pin.
+- The issued command is unknown after a reset until the first command is issued. Every reader qualifies it with the slot kind of its stage, and the scheduler gets the command's tenant from a copy that is reset.
+
+A reset can still move a read, which is harmless. ``make formal`` checks these rules over the netlist (see the verification notes, section Formal proofs).
 
 Layout
 ------

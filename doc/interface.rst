@@ -124,7 +124,7 @@ Reset
 
 ``rst_n`` asserts asynchronously. Its release is synchronized, and the block leaves reset on the second rising edge of ``clk`` after ``rst_n`` goes high. While the block is in reset every ``tready`` and ``tvalid`` output is low, ``awready``, ``wready``, ``arready``, ``bvalid`` and ``rvalid`` are low, and ``key_xoff`` and ``irq`` are low. In the first cycle after reset ends every port can accept a transfer.
 
-A reset discards all work in progress: keys in the key buffer and the pipeline, results not yet sent, a partly received update command, and pending fences and flips. Every register returns to its reset value, so every tenant is disabled. The bucket and index memories keep their contents, but no key reads them before software has written them and enabled a tenant. The spill table is emptied. After reset the update port discards beats until one arrives with ``update_tuser`` high, so the tail of a command cut by the reset is never taken as a command.
+A reset discards all work in progress: keys in the key buffer and the pipeline, results not yet sent, a partly received update command, and pending fences and flips. Every register returns to its reset value, so every tenant is disabled. The bucket and index memories keep their contents, but no key reads them before software has written them and enabled a tenant. An update slot in the pipeline when the reset asserts writes its entry or row whole or not at all, and a reset writes nothing else. The spill table is emptied. After reset the update port discards beats until one arrives with ``update_tuser`` high, so the tail of a command cut by the reset is never taken as a command.
 
 The block has a single clock domain, so a reset always resets the whole block.
 

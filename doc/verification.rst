@@ -396,6 +396,35 @@ counted as shared, and their release under the new reserve does not give the ent
 the reserves, rather than equal to them. At the full size every reserve is at least 4 and a tenant
 holds at most three keys while a reserve change reaches admission, so the count stays exact.
 
+RAM pins under reset
+~~~~~~~~~~~~~~~~~~~~
+
+Zero-delay simulation cannot show a reset that lands just before a clock edge, so the pin rules of the
+index RAM and the bucket banks (design description, section Reset and the memories) are checked over
+the netlist by a SAT check of Yosys (``formal/pac_ram_reset.tcl``), run by ``make formal`` in V4 and
+V6. It reads the flattened ``pac_top`` at the layout's reduced sizes with the macros as black boxes,
+keeps the logic that feeds the enable, write, address and write data pins of every macro of the index
+stage and the bucket match, and leaves every register output free, reachable or not. The registers
+with an asynchronous reset and their reset values are taken from the netlist, and each of their bits
+gets a force input of its own, because the reset reaches each flop at its own time. For each macro,
+comparing the pins with no bit forced against the pins with any set of bits forced, it proves that
+
+- with every such bit forced, a macro whose enable was high has enable and write low or keeps its
+  write pin, address and write data,
+- a reset never raises the write pin,
+- a reset never raises the enable while the write pin is high,
+- a reset never changes the address or write data of a write.
+
+Each property also checks that its premise can occur, and the check fails on a property that is not
+proved, on a vacuous one, on a latch or memory in front of the pins, and on ``rst_n`` reaching a pin
+through logic alone. On the RTL before the pin rules were applied, 64 of the 80 properties per
+variant failed, among them a first pass whose write pin rose as its kind cleared and index and row
+writes whose address fell back to the pass's. Two planted faults on copies, the old write pin and a
+bank address select taken from the write pin, were each caught. Now 80 of 80 pass in each variant,
+in 10 s (V4) and 13 s (V6) of one ``make formal`` run. The check looks at settled values within one
+cycle, so glitches of the synthesized logic and the skew of a pin's fan-out across the macros are
+not covered (see the known issues).
+
 Coverage
 --------
 

@@ -45,7 +45,7 @@ The interface is specified in `doc/interface.rst` and the design in `doc/design.
 
 `make lint test elab` is the test command. `.ci/run` installs what it needs and runs `make lint elab formal mutants test coverage`:
 
-- `formal` runs SymbiYosys at the proof size (`formal/`). It proves the scheduler's service bound for every weight, the reorder buffer's order and progress, and the key budget's headroom sums and admission order by k-induction, and the key-buffer lists and the budget's counts and shared pool to a depth of 5 cycles.
+- `formal` runs SymbiYosys at the proof size (`formal/`). It proves the scheduler's service bound for every weight, the reorder buffer's order and progress, and the key budget's headroom sums and admission order by k-induction, and the key-buffer lists and the budget's counts and shared pool to a depth of 5 cycles. A SAT check over the reduced `pac_top` shows that a reset can neither raise a write pin of the index or bucket RAMs nor move a write's address or data.
 - `mutants` applies the planted faults of `dv/mutants/mutants.tsv` (engine) and `dv/mutants/ct_mutants.tsv` (tracker), which are deliberate test bugs, to copies of the RTL and runs the test named for each.
 - `coverage` measures line and branch coverage of the engine's RTL in Verilator and checks the cover points of the test plan. The tracker has no coverage measurement and no formal proof yet.
 
