@@ -9,7 +9,8 @@
       "spill_update_traffic",
       "reset_each_port",
       "register_header",
-      "reserve_raise_headroom"
+      "reserve_raise_headroom",
+      "update_slot_spacing"
   };
 
   // TARGETS AND PIPELINE FIGURES
@@ -2415,6 +2416,196 @@
     drain();
   endtask
 
+  // UPDATE SLOT SPACING
+  // Bursts of one-beat INDEX_WRITE commands rewrite valid entries of tenant 0 with their own pointer
+  // and length, so every key keeps one expected result. Each burst goes out with update_tvalid high
+  // in every cycle, first with the key ports idle and then with eight tenants keeping the pipeline full.
+  localparam int SpacingCommands = 80;
+  localparam int SpacingSkipped = 3;
+  localparam int SpacingIntervals = SpacingCommands - 1 - SpacingSkipped;
+  localparam int SpacingFloor = 7;  // slot period whatever UPDATE_GAP says
+  localparam int SpacingTenants = 8;
+  localparam real SpacingLoadFloor = 0.95;  // passes and slots per cycle, a full pipeline less read skew
+
+  bit     spacing_watch = 1'b0;
+  longint spacing_taken[$];  // cycles in which the port took a beat of the burst
+  int     spacing_holes = 0;  // cycles inside a burst with update_tvalid low
+
+  always @(posedge clk) begin
+    if (rst_n && spacing_watch) begin
+      if (update_tvalid && update_tready) spacing_taken.push_back(cycle);
+      if (!update_tvalid && spacing_taken.size() > 0 && spacing_taken.size() < SpacingCommands) spacing_holes++;
+    end
+  end
+
+  task automatic read_spacing_counts(output longint passes, output longint slots);
+    logic [31:0] low;
+    passes = 0;
+    for (int t = 0; t < SpacingTenants; t++) begin
+      reg_read(counter_register(t, CounterPass, 1'b0), low);
+      passes += longint'(low);
+    end
+    reg_read(counter_register(0, CounterUpdateSlot, 1'b0), low);
+    slots = longint'(low);
+  endtask
+
+  // Sends one burst and returns the mean spacing of the commands taken after the first few.
+  task automatic spacing_burst(tb_layout layout, int entries[$], int gap, bit loaded, output real mean);
+    tb_update_request request;
+    tb_beat_t beats[$];
+    logic [31:0] data;
+    longint passes_before;
+    longint passes_after;
+    longint slots_before;
+    longint slots_after;
+    longint window_start;
+    longint window_end;
+    longint results_before;
+    longint span;
+    longint shortest;
+    longint longest;
+    int expected;
+    int ticket;
+    string load_name;
+    expected = (gap > SpacingFloor) ? gap : SpacingFloor;
+    load_name = loaded ? "lookups saturating" : "lookups idle";
+    mean = 0.0;
+
+    request = new();
+    for (int k = 0; k < SpacingCommands; k++) begin
+      int entry;
+      entry = entries[k%entries.size()];
+      index_write_beats(0, layout.base + entry, layout.index_pointer[entry], layout.index_length[entry], 1'b1, beats);
+      request.beats.push_back(beats[0]);
+      request.user.push_back(1'b1);
+      request.last.push_back(1'b1);
+    end
+
+    if (!loaded) begin
+      check(keys_waiting() == 0 && u_scoreboard.outstanding() == 0, $sformatf(
+            "UPDATE_GAP %0d: %0d keys queued and %0d without a result before the idle burst", gap, keys_waiting(),
+            u_scoreboard.outstanding()));
+    end else begin
+      read_spacing_counts(passes_before, slots_before);
+    end
+    results_before = u_scoreboard.results;
+    window_start = cycle;
+
+    // burst
+    spacing_taken.delete();
+    spacing_holes = 0;
+    spacing_watch = 1'b1;
+    slot_commands[0] += longint'(SpacingCommands);
+    ticket = tb_requests::post_update(request);
+    wait_ticket(ticket);
+    repeat (2) @(posedge clk);
+    spacing_watch = 1'b0;
+    check(tb_requests::take_update(ticket), $sformatf("UPDATE_GAP %0d, %s: burst not taken", gap, load_name));
+    if (loaded) read_spacing_counts(passes_after, slots_after);
+    window_end = cycle;
+
+    check(spacing_taken.size() == SpacingCommands, $sformatf(
+          "UPDATE_GAP %0d, %s: %0d beats taken for %0d commands", gap, load_name, spacing_taken.size(),
+          SpacingCommands));
+    check(spacing_holes == 0, $sformatf(
+          "UPDATE_GAP %0d, %s: update_tvalid low in %0d cycles inside the burst", gap, load_name, spacing_holes));
+    if (spacing_taken.size() != SpacingCommands) return;
+
+    // The first slot after a quiet spell needs no UPDATE_GAP wait, and the port may take the next
+    // commands before their slots while the engine's input stage fills, so the first intervals run
+    // short. They are left out.
+    span = spacing_taken[SpacingCommands-1] - spacing_taken[SpacingSkipped];
+    mean = real'(span) / real'(SpacingIntervals);
+    shortest = span;
+    longest = 0;
+    for (int k = SpacingSkipped + 1; k < SpacingCommands; k++) begin
+      longint interval;
+      interval = spacing_taken[k] - spacing_taken[k-1];
+      if (interval < shortest) shortest = interval;
+      if (interval > longest) longest = interval;
+    end
+    $display("update_slot_spacing: UPDATE_GAP %0d, %s: mean spacing %0.2f cycles over %0d intervals (%0d cycles, shortest %0d, longest %0d, first three %0d %0d %0d), specification %0d",
+             gap, load_name, mean, SpacingIntervals, span, shortest, longest, spacing_taken[1] - spacing_taken[0],
+             spacing_taken[2] - spacing_taken[1], spacing_taken[3] - spacing_taken[2], expected);
+
+    // The specification fixes the slot period but not the cycle of a period in which the port takes
+    // the command behind a slot, so the span may be one cycle off whole periods. A period one cycle
+    // off moves it by a cycle per interval.
+    check(span >= longint'(expected * SpacingIntervals) - 1 && span <= longint'(expected * SpacingIntervals) + 1,
+          $sformatf("UPDATE_GAP %0d, %s: commands taken %0.2f cycles apart on average over %0d intervals, expected %0d",
+                    gap, load_name, mean, SpacingIntervals, expected));
+
+    // Each tenant's counter is read in a cycle of its own, so the figure can stray a little either
+    // side of 1 for a full pipeline.
+    if (loaded) begin
+      real load;
+      longint passes;
+      longint slots;
+      passes = longint'(32'(passes_after - passes_before));
+      slots = longint'(32'(slots_after - slots_before));
+      load = real'(passes + slots) / real'(window_end - window_start);
+      $display("update_slot_spacing: UPDATE_GAP %0d, %s: %0d passes and %0d update slots in %0d cycles (%0.3f per cycle), %0d results checked",
+               gap, load_name, passes, slots, window_end - window_start, load, u_scoreboard.results - results_before);
+      check(load >= SpacingLoadFloor, $sformatf(
+            "UPDATE_GAP %0d: %0.3f passes and slots per cycle, the burst did not meet a full pipeline", gap, load));
+      check(slots == longint'(SpacingCommands), $sformatf(
+            "UPDATE_GAP %0d: %0d update slots counted for %0d commands", gap, slots, SpacingCommands));
+      check(u_scoreboard.results > results_before, $sformatf("UPDATE_GAP %0d: no result during the burst", gap));
+    end
+
+    // no command dropped
+    reg_read(RegUpdateErrorCount, data);
+    check(data == 0, $sformatf("UPDATE_GAP %0d, %s: UPDATE_ERROR_COUNT %0d", gap, load_name, data));
+    reg_read(RegErrStatus, data);
+    check(data == 0, $sformatf("UPDATE_GAP %0d, %s: ERR_STATUS 0x%02h", gap, load_name, data));
+  endtask
+
+  task automatic test_update_slot_spacing();
+    tb_rule_t rules[$];
+    tb_layout layout;
+    int entries[$];
+    int gaps[3] = '{2, 7, 13};
+    real idle_mean[3];
+    real loaded_mean[3];
+    watchdog(3000000);
+    flow_clear();
+    reg_write(RegUpdateGap, 2);
+
+    // tenant 0 and the background
+    layout = cluster_layout(seed * 13, 48, 10, 0, 0, 0, rules);
+    check(layout != null, "cluster layout for tenant 0 failed");
+    if (layout == null) return;
+    load_tenant(0, layout, rules);
+    flow_rules[0] = rules;
+    flow_tenant[0] = 1'b1;
+    load_background(1, SpacingTenants - 1, 24, 1);
+    foreach (layout.index_valid[e]) if (layout.index_valid[e]) entries.push_back(e);
+    check(entries.size() != 0, "tenant 0 has no valid index entry");
+    if (entries.size() == 0) return;
+    $display("update_slot_spacing: %0d rules, %0d valid index entries rewritten in turn", rules.size(), entries.size());
+
+    u_sink.ready_percent = 100;
+    u_sink.stall = 1'b0;
+    set_sources(1'b1, 0);
+    ticket_watch = 1'b1;
+    foreach (gaps[g]) begin
+      reg_write(RegUpdateGap, gaps[g]);
+      spacing_burst(layout, entries, gaps[g], 1'b0, idle_mean[g]);
+
+      flow_start();
+      repeat (300) @(posedge clk);
+      spacing_burst(layout, entries, gaps[g], 1'b1, loaded_mean[g]);
+      flow_stop();
+      drain(400000);
+    end
+    ticket_watch = 1'b0;
+
+    $display("update_slot_spacing: mean spacing idle and saturated, UPDATE_GAP %0d: %0.2f %0.2f, UPDATE_GAP %0d: %0.2f %0.2f, UPDATE_GAP %0d: %0.2f %0.2f cycles",
+             gaps[0], idle_mean[0], loaded_mean[0], gaps[1], idle_mean[1], loaded_mean[1], gaps[2], idle_mean[2],
+             loaded_mean[2]);
+    for (int t = 0; t < SpacingTenants; t++) check_counters(t, 1'b0);
+  endtask
+
   // TEST PROCESSES
   initial begin
     wait (started);
@@ -2484,6 +2675,14 @@
     wait (started);
     if (test_name == "register_header") begin
       test_register_header();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (test_name == "update_slot_spacing") begin
+      test_update_slot_spacing();
       finish_test();
     end
   end
