@@ -67,6 +67,7 @@ Every figure below was measured by the target named beside it on the current sou
 | The same with the flooder's limit cut, and a reserve raised, in mid-flood | at least 0.95 | 1.002 and 1.000 | `make test`, `top_fairness_limit_cut_v4_s104`, `top_fairness_reserve_raise_v4_s105` |
 | Cycles per rule insert under saturated traffic, builder-placed ACL rules | at most 64 | 18.2 (V4), 22.0 (V6) | `make test`, `top_insert_rate_v4_s81`, `_v6_s90` |
 | The same for firewall-style rules | at most 64 | 29.6 | `make test`, `top_insert_rate_firewall_v4_s82` |
+| Update slot spacing, back-to-back one-beat commands at `UPDATE_GAP` 2, 7 and 13, lookups idle and saturated | one slot every 7 cycles, or every `UPDATE_GAP` where larger | 7.00, 7.00 and 13.00 cycles (V4 and V6) | `make test`, `top_update_slot_spacing_v4_s216`, `_v6_s217` |
 | Passes per cycle, all tenants on one source, one key in six with four passes | at least 0.97 | 0.9960 | `make test`, `top_single_source_chains_v4_s67` |
 | Line and branch coverage of the RTL | at least 90% each | 99.8% and 99.8% (V4), 99.8% and 99.5% (V6), every point missed unreachable | `make coverage` |
 | Full-size V4 synthesis at the slow corner, 450 MHz, slack by synthesis's layout estimate after its own sizing and buffering | no negative slack | 204,717 cells, met, worst path +0.7 ps in the key buffer (conversion order to `key_xoff`), every register path outside the key buffer above +16.9 ps | `make synth` |
