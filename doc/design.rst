@@ -189,42 +189,49 @@ We lay out the block on ASAP7 unit by unit with ``make pnr``, at reduced sizes (
 
 Each unit is synthesized on its own at the slow corner, then placed and routed by OpenROAD-flow-scripts from ``syn/config.mk`` and timed at the WC and BC corners at 450 MHz. The fakeram macros of the index stage and bucket match and the register files of the reorder buffer keep a 2 um halo. The key buffer places its register files among some 20,000 cells, and with a 2 um halo the router could not clear the narrow channels left at their pin edges, so its halo is 6 um. The key select and update engine have more port bits than the edge of a die sized by their cells can hold, so their die is sized by the pins instead.
 
-Unit ports take the budget of a top-level port: maximum delays of 30 % of the period, minimum delays of 5 % on inputs and 2 % on outputs (``syn/pac_unit.sdc``). The delays count from the clock at a register of the unit, because the other end of each port is a register of another unit on the same clock tree. A path that crosses units is therefore timed in two halves, each within its budget, and as a whole only in the synthesis of ``pac_top``.
+Unit ports have maximum delays of 30 % of the period and minimum delays of 25 ps, on inputs and outputs alike (``syn/pac_unit.sdc``). The delays count from the clock at a register of the unit, because the other end of each port is a register of another unit on the same clock tree. The two minimum delays split the 50 ps hold uncertainty between the driving and the receiving unit, and together they must not exceed it. A driving unit has to deliver its outputs no earlier than 50 - 25 = 25 ps after the clock, which is exactly the arrival a receiving unit assumes at its inputs, so the two halves compose and every hand-off between registers of two units is checked for hold against the whole uncertainty. A path that crosses units is therefore timed in two halves, each within its budget, and as a whole only in the synthesis of ``pac_top``.
 
 A unit passes when every net is routed, the router reports no DRC violation, no setup or hold slack is negative at either corner, every port has separate minimum and maximum delays and the routed netlist is proved equal to the RTL. Hold repair aims 20 ps above zero, because hold repaired on estimated wires was missed by a few picoseconds once the routed wires were extracted.
 
 =====================  =======  =========  ========  =======  ========  =======  ========  ===  ===========
 Unit                   Cells    Area um2   WC setup  WC hold  BC setup  BC hold  Unrouted  DRC  Equivalence
 =====================  =======  =========  ========  =======  ========  =======  ========  ===  ===========
-V4 pac_pass_sched        3,860        498     115.9     59.7     488.4     19.5         0    0  proved
-V4 pac_key_select        9,811      1,039     442.0     51.2     971.1     11.5         0    0  proved
-V4 pac_index_stage       3,011     13,897   1,140.5     41.1   1,308.1     16.7         0    0  proved
-V4 pac_spill_table     110,504     13,712     825.7     46.1   1,167.5     14.9         0    0  proved
-V4 pac_bucket_match     22,151     47,261     639.7     35.7     786.9     16.0         0    0  proved
-V4 pac_update_engine    20,270      2,405     717.8     78.3     779.6     17.2         0    0  proved
-V4 pac_key_buffer       26,279      4,556     179.9     36.9     854.4     18.1         0    0  proved
-V4 pac_ingress           7,082        868     171.9     64.1     518.0     19.9         0    0  proved
-V4 pac_result_rob        5,871      1,911     799.8     40.9   1,164.1     14.6         0    0  proved
-V4 pac_regs             33,881      4,458     418.6     40.8     653.0     13.9         0    0  proved
-V4 pac_counters         20,536      3,275     261.1     37.2     555.8     18.8         0    0  proved
-V6 pac_pass_sched        3,879        498     128.8     53.0     494.0     19.1         0    0  proved
-V6 pac_key_select       16,026      1,740     496.7     40.1     990.6     13.6         0    0  proved
-V6 pac_index_stage       5,333     14,172   1,111.4     35.8   1,301.2     18.4         0    0  proved
-V6 pac_spill_table     216,456     26,462     857.4     59.1   1,174.8     16.4         0    0  proved
-V6 pac_bucket_match     23,751     47,456     717.2     33.5     787.1     15.1         0    0  proved
-V6 pac_update_engine    19,850      2,383     723.0     72.0     781.7     16.6         0    0  proved
-V6 pac_key_buffer       27,420      5,476     170.0     31.3     851.1     17.7         0    0  proved
-V6 pac_ingress          16,487      2,026     216.4     61.4     538.0     19.3         0    0  proved
-V6 pac_result_rob        5,868      1,906     803.6     41.8   1,169.9     18.6         0    0  proved
-V6 pac_regs             42,225      5,485     457.5     38.6     654.3     15.6         0    0  proved
-V6 pac_counters         20,623      3,281     251.8     35.4     548.7     18.1         0    0  proved
+V4 pac_pass_sched        4,041        514     124.1     62.8     494.6     17.3         0    0  proved
+V4 pac_key_select       10,573      1,104     439.9     53.3     972.3     16.0         0    0  proved
+V4 pac_index_stage       3,437     13,931     919.5     49.4   1,204.3      7.5         0    0  proved
+V4 pac_spill_table     111,303     13,783     824.8     61.4   1,167.3     15.2         0    0  proved
+V4 pac_bucket_match     33,195     48,198     669.4     64.8     782.8     10.5         0    0  proved
+V4 pac_update_engine    20,536      2,492     586.3     74.2     715.9     16.3         0    0  proved
+V4 pac_key_buffer       28,068      4,696      62.7     64.3     805.9     15.3         0  318  proved
+V4 pac_ingress           8,146        963     179.8     59.4     522.9     19.8         0    0  proved
+V4 pac_result_rob            -          -         -        -         -        -         -  280  not run
+V4 pac_regs             34,422      4,507     391.1     42.1     674.5     12.3         0    0  proved
+V4 pac_counters         20,804      3,295     266.0     74.0     555.6     17.8         0    0  proved
+V6 pac_pass_sched        4,038        514     127.5     63.8     494.6     17.7         0    0  proved
+V6 pac_key_select       16,877      1,835     332.0     59.6     905.6     15.6         0    0  proved
+V6 pac_index_stage       6,116     14,249     904.5     64.3   1,190.8     17.0         0    0  proved
+V6 pac_spill_table     220,736     26,828     818.5     51.0   1,161.0     10.5         0    0  proved
+V6 pac_bucket_match     27,788     47,815     676.7     10.0     778.7      2.6         0    0  proved
+V6 pac_update_engine    20,565      2,483     704.1     67.2     770.6     14.2         0    0  proved
+V6 pac_key_buffer       28,988      5,597      84.4     51.2     813.2     10.7         0  292  proved
+V6 pac_ingress          19,092      2,236     184.7     60.7     524.2     19.3         0    0  proved
+V6 pac_result_rob            -          -         -        -         -        -         -  283  not run
+V6 pac_regs             42,557      5,518     421.9     58.5     631.1     15.3         0    0  proved
+V6 pac_counters         20,763      3,294     250.4     77.5     547.9     19.1         0    0  proved
 =====================  =======  =========  ========  =======  ========  =======  ========  ===  ===========
 
-Slacks are in picoseconds after extraction of the routed wires, all from ``make pnr``. Cells and area count the port, clock and hold buffers of the layout, and the area includes the macros of the index stage, bucket match, key buffer and reorder buffer. Most of the growth over synthesis is hold buffers, and port buffers in the key select. The clock uncertainty of 50 ps also applies to hold, and the spill table alone takes 34,000 (V4) and 61,000 (V6) hold buffers.
+Slacks are in picoseconds after extraction of the routed wires, all from ``make pnr``. Cells and area count the port, clock and hold buffers of the layout, and the area includes the macros of the index stage, bucket match, key buffer and reorder buffer. Most of the growth over synthesis is hold buffers, and port buffers in the key select. The clock uncertainty of 50 ps also applies to hold, and the spill table alone takes 34,511 (V4) and 64,924 (V6) hold buffers. With an input minimum delay of 25 ps, a register loaded straight from a port needs about 45 ps of delay after the port at BC, so such registers take hold buffers too. The ingress, which captures whole keys from its ports, takes 3,224 (V4) and 7,723 (V6), more than the stock limit of repair allows, so every repair has the highest limit it accepts, 100 % of the instances.
 
-The reduced V4 ``pac_top`` netlist from synthesis runs the top-level test ``single_tenant`` (seed 35) with the platform's cell models, every register starting unknown. A bound checker requires each handshake output, ``key_xoff`` and ``irq`` to be known on every cycle after reset release. The test passed, and 9,944 cycles were checked (``make pnr``).
+Two units fail the router's DRC in both variants:
 
-The reorder buffer is also laid out at full size, as block ``v4/pac_result_rob_full`` of ``make pnr``, with 2,048 slots per source in 64 register files. It reads no field of its ports that depends on the variant, so V4 stands for both. Synthesis gives 36,396 cells and 23,929 um2, of which the register files take 17,612 um2, and the core is 80,900 um2 at 30 % utilization. Each register file has all its pins on one edge, and the router could not clear the M4 spacing in front of them. With a 2 um halo some 5,000 violations were left after 19 iterations, when we stopped the run. With a 6 um halo detailed routing ended with 3,697 violations and unrouted nets, the fewest on the way being 1,366. Setup was met at WC after global routing with 386 ps to spare, but the block has no sign-off figures and no equivalence result, and ``make pnr`` reports it as failing.
+- The reorder buffer ends detailed routing with 280 (V4) and 283 (V6) violations, all on M4 and its vias in front of the pins of one of its four register files, 74 and 76 of them shorts. Extraction refuses the shorted layout, so the block has no sign-off figures, and its routed netlist was not checked for equivalence.
+- The key buffer routes every net, meets setup and hold and is proved equal to its RTL, but ends with 318 (V4) and 292 (V6) violations, again on M4 in front of the pins of one register file, despite its 6 um halo.
+
+Neither failure comes from the port budget, because with the former minimum delays the V6 reorder buffer and the V4 key buffer fail the same way at the same register file. A 6 um halo or 30 % utilization in the V6 reorder buffer leaves 1,015 and 313 violations.
+
+The reduced V4 ``pac_top`` netlist from synthesis runs the top-level test ``single_tenant`` (seed 35) with the platform's cell models, every register starting unknown. A bound checker requires each handshake output, ``key_xoff`` and ``irq`` to be known on every cycle after reset release. The test passed, and 8,920 cycles were checked (``make pnr``).
+
+The reorder buffer is also laid out at full size, as block ``v4/pac_result_rob_full`` of ``make pnr``, with 2,048 slots per source in 64 register files. It reads no field of its ports that depends on the variant, so V4 stands for both. Synthesis gives 36,396 cells and 23,929 um2, of which the register files take 17,612 um2, and the core is 80,900 um2 at 30 % utilization. Each register file has all its pins on one edge, and the router could not clear the M4 spacing in front of them. With a 2 um halo some 5,000 violations were left after 19 iterations, when we stopped the run. With a 6 um halo detailed routing ended with 3,697 violations and unrouted nets, the fewest on the way being 1,366. Setup was met at WC after global routing with 386 ps to spare, but the block has no sign-off figures and no equivalence result, and ``make pnr`` reports it as failing. It was not laid out again under the present port budget, so these figures are for minimum delays of 5 % (inputs) and 2 % (outputs) of the period.
 
 What was not run:
 

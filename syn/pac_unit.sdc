@@ -1,18 +1,25 @@
 # 450 MHz, ASAP7 time unit is the picosecond
 set clock_period 2222
+set clock_uncertainty 50
 set input_max [expr {0.30 * $clock_period}]
-set input_min [expr {0.05 * $clock_period}]
 set output_max [expr {0.30 * $clock_period}]
-set output_min [expr {0.02 * $clock_period}]
+
+# The minimum delays split the hold uncertainty between the two units of a
+# crossing path. A driver guarantees an arrival of clock_uncertainty -
+# output_min after the clock and a receiver assumes input_min, so input_min +
+# output_min must not exceed the uncertainty, or part of the hand-off is
+# checked by neither unit.
+set input_min [expr {0.5 * $clock_uncertainty}]
+set output_min [expr {$clock_uncertainty - $input_min}]
 
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+set_clock_uncertainty $clock_uncertainty [get_clocks clk]
 
 # PORTS
 # A unit port is met by a register of another unit on the same clock tree, so
-# the port delays get the budget of a top-level port and count from the clock
-# at a register of this unit. Counted from the ideal clock edge, every input
-# would have to be padded by the whole insertion delay to meet hold.
+# the port delays count from the clock at a register of this unit. Counted
+# from the ideal clock edge, every input would have to be padded by the whole
+# insertion delay to meet hold.
 # The synchronized reset is an ordinary input here and is timed for recovery
 # and removal like a data pin.
 set port_clock {-clock clk}

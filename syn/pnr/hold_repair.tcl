@@ -1,10 +1,13 @@
 # HOLD BUFFER LIMIT
 # The 50 ps clock uncertainty also applies to hold, so every register that
 # loads another with no logic between them needs about that much delay added at
-# BC. Units made mostly of such register slices need more hold buffers than the
-# stock limit of a fifth of the instances, and repair then stops short of zero.
-# Every repair_timing call of the flow therefore gets a higher limit.
-set ::pac_max_buffer_percent 60
+# BC. So does every register loaded straight from an input port, whose minimum
+# delay is only half the uncertainty. Units made mostly of such register slices
+# need more hold buffers than the stock limit of a fifth of the instances, and
+# the ingress, which captures whole keys from its ports, ran out of buffers at
+# 60 %. Every repair_timing call of the flow therefore gets the highest limit
+# it takes.
+set ::pac_max_buffer_percent 100
 
 if {[info procs pac_stock_repair_timing] eq ""} {
   rename repair_timing pac_stock_repair_timing
