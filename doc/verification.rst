@@ -476,31 +476,31 @@ Results
 ~~~~~~~
 
 The figures below are from ``make coverage`` on the current design, in counts of points covered out
-of points present. Line coverage is 99.8% in both variants, and branch coverage is 99.8% in V4 and
-99.5% in V6.
+of points present. Line coverage is 99.5% in both variants, and branch coverage is 99.8% in V4 and
+99.6% in V6.
 
 =====================  =======  =========  =======  =========
 Unit                   V4 line  V4 branch  V6 line  V6 branch
 =====================  =======  =========  =======  =========
 ``pac_bucket_match``   30/30    48/48      30/30    48/48
 ``pac_counters``       9/9      14/14      9/9      14/14
-``pac_index_stage``    6/6      12/12      6/6      12/12
+``pac_index_stage``    7/7      12/12      7/7      12/12
 ``pac_ingress``        4/4      0/0        4/4      0/0
-``pac_key_budget``     70/71    39/40      70/71    39/40
+``pac_key_budget``     74/76    43/44      74/76    43/44
 ``pac_key_buffer``     25/25    54/54      25/25    54/54
-``pac_key_select``     9/9      12/12      9/9      12/12
+``pac_key_select``     10/10    12/12      10/10    12/12
 ``pac_pass_sched``     25/25    34/34      25/25    34/34
 ``pac_ram_1r1w``       4/4      2/2        4/4      2/2
 ``pac_ram_sp``         4/4      2/2        4/4      2/2
 ``pac_regs``           93/93    72/72      93/93    71/72
 ``pac_reset_sync``     1/1      2/2        1/1      2/2
-``pac_result_rob``     39/39    50/50      39/39    50/50
+``pac_result_rob``     41/41    54/54      41/41    54/54
 ``pac_rr_arbiter``     2/2      4/4        2/2      4/4
 ``pac_rule_match``     5/5      2/2        5/5      2/2
 ``pac_skid_buffer``    7/7      10/10      7/7      10/10
 ``pac_spill_table``    38/38    38/38      38/38    38/38
-``pac_update_engine``  35/35    48/48      35/35    48/48
-Total                  406/407  443/444    406/407  442/444
+``pac_update_engine``  36/36    48/48      36/36    48/48
+Total                  415/417  451/452    415/417  450/452
 =====================  =======  =========  =======  =========
 
 The points missed cannot be reached:
@@ -508,6 +508,9 @@ The points missed cannot be reached:
 - The clamp of the free shared count in ``pac_key_budget`` saturates at 63, but with every
   ``RESERVE`` at least 4 the shared pool never holds more than 52 entries (one line and one branch in
   each variant).
+- The shift of the limit copies in ``pac_key_budget`` from one stage to the next, a loop with no
+  iteration at the package's budget delay, where the copy is one stage long (one line in each
+  variant).
 - The branch of the ``SELECT`` write check in ``pac_regs`` that refuses a position with spare bits
   set, in V6, whose positions have no spare bits.
 
