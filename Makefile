@@ -99,7 +99,7 @@ PNR_SUBMODULES_pac_key_buffer := pac_key_budget
 PNR_SUBMODULES_pac_spill_table := pac_rule_match
 PNR_SUBMODULES_pac_top := $(filter-out pac_pkg pac_top,$(basename $(notdir $(wildcard rtl/pac_*.sv))))
 PNR_FLOW_FILES := syn/config.mk syn/pac_unit.sdc syn/pac_top.sdc syn/pnr/floorplan.tcl \
-	syn/pnr/hold_repair.tcl syn/pnr/signoff_report.tcl
+	syn/pnr/hold_repair.tcl syn/pnr/macro_pin_tracks.tcl syn/pnr/signoff_report.tcl
 PNR_GATE_TEST := single_tenant
 PNR_GATE_SEED := 35
 

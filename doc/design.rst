@@ -202,9 +202,9 @@ V4 pac_index_stage       3,437     13,931     919.5     49.4   1,204.3      7.5 
 V4 pac_spill_table     111,303     13,783     824.8     61.4   1,167.3     15.2         0    0  proved
 V4 pac_bucket_match     33,195     48,198     669.4     64.8     782.8     10.5         0    0  proved
 V4 pac_update_engine    20,536      2,492     586.3     74.2     715.9     16.3         0    0  proved
-V4 pac_key_buffer       28,068      4,696      62.7     64.3     805.9     15.3         0  318  proved
+V4 pac_key_buffer       28,154      4,695      80.7     64.3     810.5     15.6         0    0  proved
 V4 pac_ingress           8,146        963     179.8     59.4     522.9     19.8         0    0  proved
-V4 pac_result_rob            -          -         -        -         -        -         -  280  not run
+V4 pac_result_rob        7,070      2,054     731.7     48.0   1,132.2     16.9         0    0  proved
 V4 pac_regs             34,422      4,507     391.1     42.1     674.5     12.3         0    0  proved
 V4 pac_counters         20,804      3,295     266.0     74.0     555.6     17.8         0    0  proved
 V6 pac_pass_sched        4,038        514     127.5     63.8     494.6     17.7         0    0  proved
@@ -213,21 +213,16 @@ V6 pac_index_stage       6,116     14,249     904.5     64.3   1,190.8     17.0 
 V6 pac_spill_table     220,736     26,828     818.5     51.0   1,161.0     10.5         0    0  proved
 V6 pac_bucket_match     27,788     47,815     676.7     10.0     778.7      2.6         0    0  proved
 V6 pac_update_engine    20,565      2,483     704.1     67.2     770.6     14.2         0    0  proved
-V6 pac_key_buffer       28,988      5,597      84.4     51.2     813.2     10.7         0  292  proved
+V6 pac_key_buffer       28,748      5,585     116.1     60.7     826.1     14.7         0    0  proved
 V6 pac_ingress          19,092      2,236     184.7     60.7     524.2     19.3         0    0  proved
-V6 pac_result_rob            -          -         -        -         -        -         -  283  not run
+V6 pac_result_rob        7,180      2,061     729.5     53.1   1,127.7     16.4         0    0  proved
 V6 pac_regs             42,557      5,518     421.9     58.5     631.1     15.3         0    0  proved
 V6 pac_counters         20,763      3,294     250.4     77.5     547.9     19.1         0    0  proved
 =====================  =======  =========  ========  =======  ========  =======  ========  ===  ===========
 
 Slacks are in picoseconds after extraction of the routed wires, all from ``make pnr``. Cells and area count the port, clock and hold buffers of the layout, and the area includes the macros of the index stage, bucket match, key buffer and reorder buffer. Most of the growth over synthesis is hold buffers, and port buffers in the key select. The clock uncertainty of 50 ps also applies to hold, and the spill table alone takes 34,511 (V4) and 64,924 (V6) hold buffers. With an input minimum delay of 25 ps, a register loaded straight from a port needs about 45 ps of delay after the port at BC, so such registers take hold buffers too. The ingress, which captures whole keys from its ports, takes 3,224 (V4) and 7,723 (V6), more than the stock limit of repair allows, so every repair has the highest limit it accepts, 100 % of the instances.
 
-Two units fail the router's DRC in both variants:
-
-- The reorder buffer ends detailed routing with 280 (V4) and 283 (V6) violations, all on M4 and its vias in front of the pins of one of its four register files, 74 and 76 of them shorts. Extraction refuses the shorted layout, so the block has no sign-off figures, and its routed netlist was not checked for equivalence.
-- The key buffer routes every net, meets setup and hold and is proved equal to its RTL, but ends with 318 (V4) and 292 (V6) violations, again on M4 in front of the pins of one register file, despite its 6 um halo.
-
-Neither failure comes from the port budget, because with the former minimum delays the V6 reorder buffer and the V4 key buffer fail the same way at the same register file. A 6 um halo or 30 % utilization in the V6 reorder buffer leaves 1,015 and 313 violations.
+The register files have 24 nm M4 pins on one edge, 24 nm in front of their own power rails, and the macro placer puts them at any nanometre. Where an M5 track crossed a pin near its outer end, the router grew the via landing into the rails and left shorts and spacing faults in front of that register file, some 300 in each of the reduced reorder buffer and key buffer. In those two units ``syn/pnr/macro_pin_tracks.tcl`` therefore moves each register file after placement by at most half a track, so that its pins lie midway between two M5 tracks and on an M4 track, and blocks the M5 track just inside the pin edge over the macro.
 
 The reduced V4 ``pac_top`` netlist from synthesis runs the top-level test ``single_tenant`` (seed 35) with the platform's cell models, every register starting unknown. A bound checker requires each handshake output, ``key_xoff`` and ``irq`` to be known on every cycle after reset release. The test passed, and 8,920 cycles were checked (``make pnr``).
 

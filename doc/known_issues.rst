@@ -11,8 +11,8 @@ No test of the engine is known to fail. Four tests of the connection tracker fai
 Missed targets and limits
 -------------------------
 
-- Timing of the key buffer: full-size V4 synthesis (``make synth``) meets 450 MHz by its layout estimate, but with only 0.7 ps to spare on the worst path, from the conversion order (``convert_shared_q``) to ``key_xoff``, and the next three paths (+16.1 to +17.0 ps) run from the completion into the ordinary admission flags. All four worst register paths of the design are in the key buffer. Before this report was moved to the estimate, the same logic was reported at -248 ps before repair. The key buffer has no size parameter, and its own layout meets the clock at both corners, worst setup +62.7 ps at WC in V4 (``make pnr``), though with router DRC violations left as listed below, and ``pac_top`` has not been laid out whole, so the margin at the top level is unproven.
-- Layout at reduced sizes (``make pnr``): the reorder buffer ends detailed routing with 280 (V4) and 283 (V6) violations and the key buffer with 318 (V4) and 292 (V6), all on M4 in front of the pins of one register file of each unit. The reorder buffer's shorts stop extraction, so it has no sign-off timing and no equivalence result. The other 18 unit layouts meet every check.
+- Timing of the key buffer: full-size V4 synthesis (``make synth``) meets 450 MHz by its layout estimate, but with only 0.7 ps to spare on the worst path, from the conversion order (``convert_shared_q``) to ``key_xoff``, and the next three paths (+16.1 to +17.0 ps) run from the completion into the ordinary admission flags. All four worst register paths of the design are in the key buffer. Before this report was moved to the estimate, the same logic was reported at -248 ps before repair. The key buffer has no size parameter, and its own layout meets the clock at both corners, worst setup +80.7 ps at WC in V4 (``make pnr``), but ``pac_top`` has not been laid out whole, so the margin at the top level is unproven.
+- Hold at BC meets with only 2.6 ps to spare in the V6 bucket match and 7.5 ps in the V4 index stage (``make pnr``), where repair aims at 20 ps, because hold repaired on estimated wires loses margin once the routed wires are extracted.
 - Layout of the full-size reorder buffer (``make pnr``, block ``v4/pac_result_rob_full``): after two attempts the 64 register files do not route. Their pins all sit on one edge, and the router leaves M4 spacing violations in front of them. The better attempt, with a 6 um halo, ended detailed routing with 3,697 violations and unrouted nets, the fewest during routing being 1,366, so the block has no sign-off timing and no equivalence result. Setup after global routing met WC with 386 ps to spare.
 - The synthesis report gives only the worst four paths of each kind (register or port to register or port), so a unit that none of them reaches has no figure of its own, only the bound that its paths have more slack than the fourth of their kind.
 - Capacity: one tenant of 32K V4 rules (16K V6) cannot be placed in 4,096 bucket rows, because replicas, part-filled rows and the free-row reserve also take slots. About 22K to 24K ACL-style V4 rules fit at index width 14, and firewall-style sets of 32K overflow the 64 spill entries. The bucket memory holds 32,768 rule slots (16,384 in V6) as specified.
@@ -50,7 +50,7 @@ Tracker testbench limits
 Not built yet
 -------------
 
-Every feature of the specification is built. The layout (``make pnr``) covers every unit in V4 and V6 but not ``pac_top`` whole, the reorder buffer and key buffer do not route clean, and the units with a size parameter are laid out only at the reduced sizes, because the full-size reorder buffer does not route yet.
+Every feature of the specification is built. The layout (``make pnr``) covers every unit in V4 and V6 but not ``pac_top`` whole, and the units with a size parameter are laid out only at the reduced sizes, because the full-size reorder buffer does not route yet.
 
 Testbench limits
 ----------------

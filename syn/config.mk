@@ -40,6 +40,13 @@ else ifeq ($(PAC_BLOCK),pac_result_rob_full)
 else
   export MACRO_PLACE_HALO = 2 2
 endif
+# The macro placer puts register files at any nanometre. In the reduced reorder
+# buffer and the key buffer one of them then had an M5 track over its pins, and
+# the router shorted its vias there to the rails behind the pins, so their
+# macros are moved onto the track grid.
+ifneq ($(filter $(PAC_BLOCK),pac_result_rob pac_key_buffer),)
+  export POST_MACRO_PLACE_TCL = $(PAC_SYN_DIR)/pnr/macro_pin_tracks.tcl
+endif
 export GDS_ALLOW_EMPTY = fake.*
 
 # FLOORPLAN

@@ -2,7 +2,7 @@
 
 Potomac-ACL is a 16-tenant 5-tuple ACL classification engine for a 200 Gb/s multi-tenant edge-firewall chip. Each key makes one or more passes through a single in-order pipeline, one hash-partitioned bucket pass per cycle at a 450 MHz target on ASAP7. The first match by priority wins, results leave in per-source order, and rules are updated without stopping lookups. The V4 and V6 variants are built from one source.
 
-This is release 1.0 of the engine. Every feature below is built and tested, and every unit is placed and routed, two of them still with router DRC violations. No data corruption or hang is known, except that a reset landing within the skew of a write pin before a clock edge can leave a bucket row partly written. The targets it misses are listed in `doc/known_issues.rst`. Beside it, the repository holds the first companion block, the connection tracker described under [Connection tracker](#connection-tracker), which is built and tested but not yet laid out.
+This is release 1.0 of the engine. Every feature below is built and tested, every unit is laid out, and no data corruption or hang is known in operation. A reset landing within the skew of a write pin before a clock edge can leave a bucket row partly written, as listed. The targets it misses are listed in `doc/known_issues.rst`. Beside it, the repository holds the first companion block, the connection tracker described under [Connection tracker](#connection-tracker), which is built and tested but not yet laid out.
 
 ```
  key x4 --> ingress --> key buffer (128 entries, per-tenant lists) --> pass scheduler (WDRR, update share)
@@ -71,7 +71,7 @@ Every figure below was measured by the target named beside it on the current sou
 | Passes per cycle, all tenants on one source, one key in six with four passes | at least 0.97 | 0.9960 | `make test`, `top_single_source_chains_v4_s67` |
 | Line and branch coverage of the RTL | at least 90% each | 99.5% and 99.8% (V4), 99.5% and 99.6% (V6), every point missed unreachable | `make coverage` |
 | Full-size V4 synthesis at the slow corner, 450 MHz, slack by synthesis's layout estimate after its own sizing and buffering | no negative slack | 204,717 cells, met, worst path +0.7 ps in the key buffer (conversion order to `key_xoff`), every register path outside the key buffer above +16.9 ps | `make synth` |
-| Layout at reduced sizes, WC and BC corners, 450 MHz, unit port minimum delays that compose (25 ps in, 25 ps out) | routed, no DRC, no negative slack, equal to RTL | missed by 4 of 22 unit layouts: the key buffer ends with 318 (V4) and 292 (V6) router DRC violations, and the reorder buffer with 280 and 283 and no sign-off. The other 18 met, worst setup +124.1 ps, worst hold +2.6 ps (V6 bucket match at BC) | `make pnr` |
+| Layout at reduced sizes, WC and BC corners, 450 MHz, unit port minimum delays that compose (25 ps in, 25 ps out) | routed, no DRC, no negative slack, equal to RTL | met by all 22 unit layouts (11 units, V4 and V6), worst setup +80.7 ps (V4 key buffer at WC), worst hold +2.6 ps (V6 bucket match at BC) | `make pnr` |
 | Layout of the full-size reorder buffer (2,048 slots per source, 64 register files), WC and BC corners, 450 MHz | routed, no DRC, no negative slack, equal to RTL | missed: detailed routing ended with 3,697 violations and unrouted nets (fewest 1,366), so no sign-off or equivalence, setup +386 ps at WC after global routing | `make pnr`, block `v4/pac_result_rob_full` |
 | Synthesized reduced V4 netlist from unknown register values | passes one top-level test, every control output known after reset | `single_tenant` passes, 8,920 cycles checked | `make pnr` |
 
