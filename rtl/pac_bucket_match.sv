@@ -53,7 +53,7 @@ module pac_bucket_match
       && !ix_bm_pass_bk0.error
       && !ix_bm_pass_bk0.skip;
   assign update_bk0 = ix_bm_pass_bk0.kind == PassUpdate;
-  assign row_update_bk0 = update_bk0
+  assign row_update_bk0 = ix_update_select_bk0
       && ((upd_command.opcode == OpRowWrite) || (upd_command.opcode == OpSlotWrite));
   assign write_bk0 = row_update_bk0 ? upd_command.bank_mask : '0;
 
@@ -81,9 +81,9 @@ module pac_bucket_match
   logic [       Banks-1:0][RamAddrWidth-1:0] bank_address_bk0;
   logic [RowDataWidth-1:0]                   row_bk1;
 
-  // The write pins are ANDs of both kind bits, which a reset can only lower. The address
-  // select is the index stage's flop without reset, never the kind or the write pin, so a
-  // reset just before an edge cannot move a row write to the row of the pass.
+  // The write pins and the address select come from the index stage's flop without reset
+  // and the held command, never from the kind, so a row write under way when reset asserts
+  // lands whole in every bank at its own row.
   always_comb begin
     for (int b = 0; b < Banks; b++) begin
       bank_enable_bk0[b] = read_bk0 || write_bk0[b];

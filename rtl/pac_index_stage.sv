@@ -29,11 +29,11 @@ module pac_index_stage
   logic             [IndexRamAddrWidth-1:0] index_address_ix0;
   pac_index_entry_t                         index_entry_ix1;
 
-  // A reset can clear the slot kind just before an edge. The write pin is the AND of both
-  // kind bits, which a reset can only lower. The address select is the key select's flop
-  // without reset, never the kind or the write pin, so a write keeps its address.
+  // A reset can clear the slot kind just before an edge. The write pin and the address
+  // select come from the key select's flop without reset and the held command, so a write
+  // under way when reset asserts lands whole at its own address.
   assign read_ix0 = ks_pass_ix0.kind == PassFirst && !ks_pass_ix0.disabled && !ks_pass_ix0.error;
-  assign write_ix0 = ks_pass_ix0.kind == PassUpdate && upd_command.opcode == OpIndexWrite;
+  assign write_ix0 = ks_update_select_ix0 && upd_command.opcode == OpIndexWrite;
   assign enable_ix0 = read_ix0 || write_ix0;
   assign index_address_ix0 = ks_update_select_ix0
                            ? upd_command.index_address[IndexRamAddrWidth-1:0]

@@ -325,7 +325,8 @@ module front_pipeline_case
     compare("ks_pass_ix0", ks_pass_ix0, expect_ix0[(cycle-Ks0ToIx0)%History], 1'b0);
     compare("ix_bm_pass_bk0", ix_bm_pass_bk0, expect_bk0[(cycle-Ks0ToIx0-Ix0ToBk0)%History], 1'b1);
     seen = expect_ix0[(cycle-Ks0ToIx0)%History];
-    // The write pin is high for index writes alone, so that a reset can only lower it
+
+    // Index RAM pins
     if (u_index_stage.u_index_ram.enable !== seen.ram_enable
         || u_index_stage.u_index_ram.write !== seen.ram_write) begin
       failures++;
@@ -414,13 +415,26 @@ module front_pipeline_case
     end
   endtask
 
-  // An index write whose marker has not passed IX0 when reset is asserted is
-  // lost, so the model takes it back. Markers of the last two cycles are lost.
+  // Reset asserts after the falling edge. The index write at IX0 still lands on the edge that
+  // ends the cycle, while the writes of younger markers are lost, so the model takes those back.
   task automatic apply_reset();
+    expect_t landing;
     expect_t lost;
+    bit      missed;
     @(negedge clk);
     rst_n = 1'b0;
-    for (int age = 1; age <= Ks0ToIx0; age++) begin
+    landing = expect_ix0[(cycle-Ks0ToIx0)%History];
+    #1;
+    missed = u_index_stage.u_index_ram.enable !== 1'b1 || u_index_stage.u_index_ram.write !== 1'b1
+          || u_index_stage.u_index_ram.address !== IndexRamAddrWidth'(landing.write_address);
+    if (landing.ram_write && missed) begin
+      failures++;
+      $error("index RAM in reset cycle %0d: enable %b write %b at %0d, expected the write at %0d",
+             cycle, u_index_stage.u_index_ram.enable, u_index_stage.u_index_ram.write,
+             u_index_stage.u_index_ram.address, landing.write_address);
+    end
+
+    for (int age = 1; age < Ks0ToIx0; age++) begin
       lost = expect_ix0[(cycle-age)%History];
       if (lost.write_address >= 0) begin
         index_model[lost.write_address] = lost.overwritten;
@@ -438,6 +452,87 @@ module front_pipeline_case
       check_selects(PassNone, PassNone);
     end
     rst_n = 1'b1;
+  endtask
+
+  // DIRECTED RESET CASES
+  // Distinct select positions, so that a key can be aimed at every entry of the region
+  function automatic void aimable_tenant(int tenant);
+    pac_epoch_cfg_t cfg;
+    int             offset;
+    cfg = random_epoch_cfg();
+    cfg.valid = 1'b1;
+    offset = int'($urandom_range(SelectSpace - 1));
+    for (int select = 0; select < SelectBits; select++) begin
+      cfg.position[select] = SelectPositionWidth'((offset + select) % SelectSpace);
+    end
+    regs_tenant_cfg[tenant].enable = 1'b1;
+    regs_epoch_cfg[tenant][regs_active_epoch[tenant]] = cfg;
+  endfunction
+
+  // Valid chain inside the rows, unlike the other entry in pointer and length
+  function automatic pac_index_entry_t chain_entry(pac_index_entry_t other);
+    pac_index_entry_t entry;
+    do begin
+      entry.valid = 1'b1;
+      entry.length = ChainWidth'($urandom_range(MaxChain, 1));
+      entry.pointer = RowWidth'($urandom_range(BUCKET_ROWS - int'(entry.length)));
+    end while (entry.length == other.length || entry.pointer == other.pointer);
+    return entry;
+  endfunction
+
+  // The second of two index writes to one entry is at IX0 (stage 0) or at KS1 (stage 1) when
+  // reset asserts. A first pass aimed at the entry then reads it back.
+  task automatic reset_write_case(int stage);
+    int               tenant;
+    int               address;
+    pac_epoch_cfg_t   cfg;
+    pac_update_t      command;
+    pac_index_entry_t kept;
+    pac_index_entry_t fresh;
+    pac_index_entry_t want;
+    pac_pass_t        pass;
+    expect_t          lookup;
+
+    tenant = int'($urandom_range(Tenants - 1));
+    aimable_tenant(tenant);
+    cfg = regs_epoch_cfg[tenant][regs_active_epoch[tenant]];
+    address = int'(cfg.base) | int'($urandom_range((1 << int'(cfg.width)) - 1));
+
+    // Entry before the reset
+    kept = chain_entry(index_model[address]);
+    command = random_command();
+    command.opcode = OpIndexWrite;
+    command.index_address = IndexAddrWidth'(address);
+    command.index_entry = kept;
+    step(random_pass(PassUpdate), 1'b1, command);
+    idle(UpdateSpacing);
+
+    // Write caught by the reset
+    fresh = chain_entry(kept);
+    command.index_entry = fresh;
+    step(random_pass(PassUpdate), 1'b1, command);
+    idle(Ks0ToIx0 - 1 - stage);
+    apply_reset();
+    want = stage == 0 ? fresh : kept;
+    if (!index_known[address] || index_model[address] !== want) begin
+      failures++;
+      $error("reset case %0d: model holds %p at %0d, expected %p", stage, index_model[address],
+             address, want);
+    end
+
+    // Read back
+    pass = random_pass(PassFirst);
+    pass.key = aim_key(pass.key, tenant, address);
+    pass.key.tenant = TenantWidth'(tenant);
+    pass.tenant = TenantWidth'(tenant);
+    step(pass, 1'b0, upd_command);
+    lookup = expect_bk0[(cycle-1)%History];
+    if (!lookup.check_chain || int'(lookup.pass.index_address) != address) begin
+      failures++;
+      $error("reset case %0d: first pass reads %0d, expected a chain at %0d", stage,
+             lookup.pass.index_address, address);
+    end
+    idle(Ks0ToIx0 + Ix0ToBk0);
   endtask
 
   // PHASES
@@ -523,6 +618,12 @@ module front_pipeline_case
       end
     end
     idle(History);
+
+    // Index write at IX0 and at KS1 when reset asserts
+    for (int round = 0; round < 4; round++) begin
+      reset_write_case(0);
+      reset_write_case(1);
+    end
 
     $display("pipeline %0d/%0d: %0d first passes, %0d disabled, %0d set errors, %0d skips,",
              BUCKET_ROWS, INDEX_DEPTH, count_first, count_disabled, count_set_error, count_skip);

@@ -747,8 +747,12 @@ module tb_match;
       end
       complete_expect[(cycle+Bk0ToRb0)%ExpectDepth] = outcome;
     end
+    model_row_write(slot);
+  endfunction
 
-    if ((pass.kind == PassUpdate)
+  function automatic void model_row_write(slot_t slot);
+    int row;
+    if ((slot.bk0.kind == PassUpdate)
         && ((slot.command.opcode == OpRowWrite) || (slot.command.opcode == OpSlotWrite))) begin
       row = int'(slot.command.row);
       for (int s = 0; s < Slots; s++) begin
@@ -858,8 +862,8 @@ module tb_match;
     check_banks(pipe_bk0);
   endtask
 
-  // A write pin is high for the banks of a row or slot write alone, so that a reset can
-  // only lower it, and a write goes to the command's row whatever row the pass carries.
+  // A write pin is high for the banks of a row or slot write alone, and a write goes to the
+  // command's row whatever row the pass carries.
   task automatic check_banks(slot_t slot);
     pac_pass_t             pass;
     bit                    read;
@@ -910,8 +914,15 @@ module tb_match;
     hold_until = -1;
   endtask
 
-  // A reset in mid-traffic clears the pipeline and the spill valid bits, and the banks keep their rows
+  // Reset asserts after the falling edge. It clears the pipeline and the spill valid bits, and
+  // the banks keep their rows. The row or slot write that would be at BK0 in this cycle still
+  // lands whole on the edge that ends it, from the select flop and the held command.
   task automatic apply_reset(int cycles);
+    slot_t landing;
+    landing = pipe_ix1;
+    if (landing.bk0.kind != PassUpdate) begin
+      landing = bubble_slot();
+    end
     clear_pipeline();
     for (int e = 0; e < SpillEntries; e++) begin
       spill_valid_model[e] = 1'b0;
@@ -919,9 +930,22 @@ module tb_match;
     rst_n = 1'b0;
     ks_pass_ix0 = '0;
     ix_bm_pass_bk0 = '0;
+    model_row_write(landing);
+    #1;
+    check_banks(landing);
+
+    // Junk commands after the first edge, where the select flop is low and nothing may write
     repeat (cycles) begin
       @(negedge clk);
       cycle++;
+      check_outputs();
+      upd_command  = junk_command();
+      upd_row_data = random_row_data();
+      if (chance(50)) begin
+        upd_command.opcode = chance(50) ? OpRowWrite : OpSlotWrite;
+      end
+      #1;
+      check_banks(bubble_slot());
     end
     rst_n = 1'b1;
   endtask
@@ -974,6 +998,147 @@ module tb_match;
         tick();
         step(bubble_slot());
       end
+    end
+  endtask
+
+  // DIRECTED RESET CASES
+  // Full-width prefixes and single ports, so one key matches this rule and no other
+  function automatic pac_rule_t exact_rule(logic [TenantWidth-1:0] tenant);
+    pac_rule_t rule;
+    rule = random_rule(tenant);
+    rule.src_len = PrefixWidth'(AddrWidth);
+    rule.dst_len = PrefixWidth'(AddrWidth);
+    rule.src_port_hi = rule.src_port_lo;
+    rule.dst_port_hi = rule.dst_port_lo;
+    rule.proto_any = 1'b0;
+    rule.valid = 1'b1;
+    return rule;
+  endfunction
+
+  function automatic pac_key_t exact_key(pac_rule_t rule);
+    pac_key_t key;
+    key.tenant = rule.tenant;
+    key.src_addr = rule.src_addr;
+    key.dst_addr = rule.dst_addr;
+    key.src_port = rule.src_port_lo;
+    key.dst_port = rule.dst_port_lo;
+    key.proto = rule.proto;
+    key.tag = 16'($urandom);
+    return key;
+  endfunction
+
+  function automatic logic [Banks-1:0] slot_banks(logic [Slots-1:0] slots);
+    logic [Banks-1:0] mask;
+    for (int s = 0; s < Slots; s++) begin
+      mask[s*BanksPerSlot+:BanksPerSlot] = {BanksPerSlot{slots[s]}};
+    end
+    return mask;
+  endfunction
+
+  // Exact rules in the slots of the mask, random bits elsewhere
+  function automatic slot_t exact_write_slot(pac_opcode_e opcode, int row, logic [Slots-1:0] slots);
+    slot_t slot;
+    slot = bubble_slot();
+    slot.ix0.kind = PassUpdate;
+    slot.bk0.kind = PassUpdate;
+    slot.command = junk_command();
+    slot.command.opcode = opcode;
+    slot.command.tenant = pick_tenant();
+    slot.command.row = RowWidth'(row);
+    slot.command.bank_mask = slot_banks(slots);
+    slot.row_data = random_row_data();
+    for (int s = 0; s < Slots; s++) begin
+      if (slots[s]) begin
+        slot.row_data[s*RuleWidth+:RuleWidth] = exact_rule(slot.command.tenant);
+      end
+    end
+    return slot;
+  endfunction
+
+  // Clean first pass of a one-row chain
+  function automatic slot_t lookup_slot(int row, pac_key_t key);
+    slot_t slot;
+    int entry;
+    entry = allocate_entry();
+    slot = bubble_slot();
+    entry_busy[entry] = 1'b1;
+    busy_count++;
+    entry_key[entry].key = key;
+    entry_key[entry].source = SourceWidth'($urandom);
+    entry_key[entry].rob_slot = RobSlotWidth'($urandom);
+    entry_generation[entry] = 1'($urandom);
+
+    slot.bk0.kind = PassFirst;
+    slot.bk0.entry = EntryWidth'(entry);
+    slot.bk0.tenant = key.tenant;
+    slot.bk0.generation = entry_generation[entry];
+    slot.bk0.source = entry_key[entry].source;
+    slot.bk0.rob_slot = entry_key[entry].rob_slot;
+    slot.bk0.key = key;
+    slot.bk0.disabled = 1'b0;
+    slot.bk0.error = 1'b0;
+    slot.bk0.skip = 1'b0;
+    slot.bk0.chain.row = RowWidth'(row);
+    slot.bk0.chain.rows_left = '0;
+    slot.ix0 = slot.bk0;
+    slot.ix0.chain = random_pass().chain;
+    return slot;
+  endfunction
+
+  task automatic issue(slot_t queue[$]);
+    foreach (queue[index]) begin
+      tick();
+      step(queue[index]);
+    end
+  endtask
+
+  // A full row write lays down known rules, then a second write to the row is at BK0 (stage 0)
+  // or at IX1 (stage 1) when reset asserts. Keys of both rule sets then read every slot back.
+  task automatic reset_write_case(pac_opcode_e opcode, logic [Slots-1:0] slots, int stage);
+    int        row;
+    slot_t     kept;
+    slot_t     fresh;
+    slot_t     queue[$];
+    pac_rule_t want;
+
+    // Known rules, then the write caught by the reset
+    row = pick(BucketRows);
+    kept = exact_write_slot(OpRowWrite, row, '1);
+    fresh = exact_write_slot(opcode, row, slots);
+    queue.push_back(kept);
+    repeat (Ix0ToBk0) begin
+      queue.push_back(bubble_slot());
+    end
+    queue.push_back(fresh);
+    repeat (Ix0ToBk0 - 1 - stage) begin
+      queue.push_back(bubble_slot());
+    end
+    issue(queue);
+    tick();
+    apply_reset(3);
+    for (int s = 0; s < Slots; s++) begin
+      want = (stage == 0) && slots[s] ? fresh.row_data[s*RuleWidth+:RuleWidth]
+                                      : kept.row_data[s*RuleWidth+:RuleWidth];
+      if (bucket_model[row][s] !== want) begin
+        fail($sformatf("reset case %0d: model row %0d slot %0d is not the expected rule", stage,
+                       row, s));
+      end
+    end
+
+    // Read back
+    queue.delete();
+    for (int s = 0; s < Slots; s++) begin
+      queue.push_back(lookup_slot(row, exact_key(kept.row_data[s*RuleWidth+:RuleWidth])));
+      if (slots[s]) begin
+        queue.push_back(lookup_slot(row, exact_key(fresh.row_data[s*RuleWidth+:RuleWidth])));
+      end
+    end
+    repeat (Bk0ToRb0 + Ix0ToBk0 + 2) begin
+      queue.push_back(bubble_slot());
+    end
+    issue(queue);
+    if (busy_count > 0) begin
+      fail($sformatf("reset case %0d: %0d lookups never completed", stage, busy_count));
     end
   endtask
 
@@ -1044,6 +1209,23 @@ module tb_match;
     repeat (SpillLatency + 2) begin
       tick();
       step(bubble_slot());
+    end
+
+    // Row and slot writes at BK0 and at IX1 when reset asserts
+    for (int index = 0; index < 10; index++) begin
+      pac_opcode_e      opcode;
+      logic [Slots-1:0] slots;
+      opcode = OpRowWrite;
+      slots  = '1;
+      case (index % 5)
+        1: slots = Slots'($urandom_range((1 << Slots) - 2, 1));
+        2, 4: begin
+          opcode = OpSlotWrite;
+          slots  = Slots'(1 << pick(Slots));
+        end
+        default: ;
+      endcase
+      reset_write_case(opcode, slots, int'(index % 5 >= 3));
     end
 
     $display("bucket only %0d, spill only %0d, bucket over spill %0d, spill over bucket %0d",
