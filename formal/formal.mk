@@ -13,7 +13,7 @@ FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_UNITS))
 # RAM PINS UNDER RESET
 # A SAT check over the flattened pac_top at the layout's reduced sizes, in each
 # variant, that a reset forcing any set of asynchronously reset register bits
-# cannot start, move or change a write of the index or bucket RAMs.
+# cannot start, drop, move or change a write of the index or bucket RAMs.
 RAM_RESET_DIR = $(FORMAL_BUILD_DIR)/pac_ram_reset
 RAM_RESET_VARIANTS := v4 v6
 RAM_RESET_TARGETS := $(addprefix formal-ram-reset-,$(RAM_RESET_VARIANTS))

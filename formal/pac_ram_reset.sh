@@ -20,7 +20,33 @@ run() {
 
 # SUMMARY
 # Arguments: summary DIR VARIANT... One line a variant, in the columns of the
-# proof summary. A run that left no status, no report or an unproved property fails.
+# proof summary. A run passes only with a zero status and a report that gives
+# each of its macros one proved row for every property below. A missing or
+# unparsed row fails the run.
+PROPERTIES="P0 P1 P2 P3 P4"
+
+# Prints: expected rows, rows, proved rows, unparsed lines, macros named in rows
+count_rows() {
+  local report=$1 macros=$2
+  awk -F '\t' -v properties="$PROPERTIES" -v macros="$macros" '
+    BEGIN {
+      count = split(properties, names, " ")
+      for (i = 1; i <= count; i++) wanted[names[i]] = 1
+    }
+    /^#/ { next }
+    NF == 3 && ($2 in wanted) && !(($1, $2) in seen) \
+        && $3 ~ /^(proved|FAILED|vacuous|undecided)$/ {
+      seen[$1, $2] = 1
+      rows++
+      if ($3 == "proved") proved++
+      if (!($1 in named)) { named[$1] = 1; found++ }
+      next
+    }
+    { unparsed++ }
+    END { print macros * count, rows + 0, proved + 0, unparsed + 0, found + 0 }
+  ' "$report"
+}
+
 summary() {
   local build_dir=$1 failed=0
   shift
@@ -29,19 +55,24 @@ summary() {
     local status=MISSING seconds=- result='not run' code=
     if [ -f "$dir/status" ]; then
       read -r code seconds < "$dir/status"
-      local properties proved macros
-      properties=$(grep -c $'\t' "$dir/report.txt" 2>/dev/null)
-      proved=$(grep -c $'\tproved$' "$dir/report.txt" 2>/dev/null)
-      macros=$(sed -n 's/^# macros: \([0-9]*\).*/\1/p' "$dir/report.txt" 2>/dev/null)
-      if [ "$code" = 0 ] && [ "${properties:-0}" -gt 0 ] && [ "$proved" = "$properties" ]; then
-        status=PASS
-        result="$proved of $properties properties proved on $macros macros, any state"
+      local macros expected rows proved unparsed found
+      macros=$(sed -n 's/^# macros: \([0-9][0-9]*\) .*/\1/p' "$dir/report.txt" 2>/dev/null)
+      status=FAIL
+      if [ -z "$macros" ]; then
+        result="no report ($(tail -n 1 "$dir/output.txt" 2>/dev/null))"
       else
-        status=FAIL
-        if [ "${properties:-0}" -gt 0 ]; then
-          result="$((properties - proved)) of $properties properties not proved"
+        read -r expected rows proved unparsed found < <(count_rows "$dir/report.txt" "$macros")
+        if [ "$code" = 0 ] && [ "$macros" -gt 0 ] && [ "$found" = "$macros" ] \
+            && [ "$unparsed" = 0 ] && [ "$rows" = "$expected" ] && [ "$proved" = "$expected" ]; then
+          status=PASS
+          result="$proved of $expected properties proved on $macros macros, any state"
         else
-          result="no report ($(tail -n 1 "$dir/output.txt" 2>/dev/null))"
+          result="$expected properties expected"
+          [ "$proved" = "$rows" ] || result+=", $((rows - proved)) not proved"
+          [ "$rows" -ge "$expected" ] || result+=", $((expected - rows)) missing"
+          [ "$unparsed" = 0 ] || result+=", $unparsed report lines unparsed"
+          [ "$found" = "$macros" ] || result+=", rows name $found of $macros macros"
+          [ "$code" = 0 ] || result+=", exit status $code"
         fi
       fi
     fi

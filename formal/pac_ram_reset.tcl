@@ -293,6 +293,7 @@ for {set index 0} {$index < [llength $macros]} {incr index} {
   #   P1  no write pin rises
   #   P2  no enable rises beside a high gold write pin
   #   P3  a gold write keeps its address and data
+  #   P4  no write pin changes, for any forced bits
   # P0 is split on the forced pins: enable high, or write high with enable
   # low, must keep the gold write pin, address and data.
   set checks [list \
@@ -305,7 +306,9 @@ for {set index 0} {$index < [llength $macros]} {incr index} {
       [list -set $gold_we 1 -set $gate_ce 1] [list -prove $gold_ce 1]] \
     P3 [list -set $gold_we 1 -set $gold_ce 1] [list \
       [list -set $gold_we 1 -set $gold_ce 1] \
-      [list -prove $gate_addr $gold_addr -prove $gate_wd $gold_wd]]]
+      [list -prove $gate_addr $gold_addr -prove $gate_wd $gold_wd]] \
+    P4 [list -set $gold_we 1] [list \
+      {} [list -prove $gate_we $gold_we]]]
 
   foreach {property premise cases} $checks {
     set result proved
