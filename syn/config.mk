@@ -71,8 +71,14 @@ export CORE_MARGIN = 2
 # TIMING REPAIR
 # Hold is repaired on estimated wires, and the spill table missed it at BC by
 # up to 2.4 ps once its routed wires were extracted, so the repair aims 20 ps
-# above zero.
-export HOLD_SLACK_MARGIN = 20
+# above zero. In the index stage and the bucket match the update command runs
+# from the ports straight to the data pins of several macros, and those paths
+# lost up to 37 ps at BC once routed, so those two units aim 60 ps above zero.
+ifneq ($(filter $(PAC_UNIT),pac_index_stage pac_bucket_match),)
+  export HOLD_SLACK_MARGIN = 60
+else
+  export HOLD_SLACK_MARGIN = 20
+endif
 export PRE_CTS_TCL = $(PAC_SYN_DIR)/pnr/hold_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(PAC_SYN_DIR)/pnr/hold_repair.tcl
 
