@@ -173,14 +173,15 @@ Timing hazards
 Reset and the memories
 ----------------------
 
-The index RAM and the bucket banks keep their contents through a reset, and ``rst_n`` asserts asynchronously, so a reset register can change at any point of a cycle, also just before a clock edge inside the setup and hold window of the macros. Their pins are therefore driven so that a reset can only drop a write, never start one or move it.
+The index RAM and the bucket banks keep their contents through a reset, and ``rst_n`` asserts asynchronously, so a reset register can change at any point of a cycle, also just before a clock edge inside the setup and hold window of the macros. No pin that a write uses is therefore driven from a reset register, and a write at its RAM stage when a reset asserts lands whole on the edge that ends that cycle.
 
-- The write pin of each RAM is the AND of both bits of the stage's slot kind (``PassUpdate`` is 11, and a reset clears the kind to 00) with the command's opcode and, for a bank, its bit of the bank mask. A reset can lower it but not raise it.
-- The enable is the read OR the write, so a high write pin always comes with a high enable.
-- The address select, the write address and the write data come from registers without reset: the issued command and its row data in the update engine, the pass registers, and one select bit per stage (``ks_update_select_ix0`` from the key select, ``ix_update_select_bk0`` from the index stage), loaded every cycle with the kind of the slot entering the stage. The select is neither the kind nor the write pin, because those fall in a reset while the macros may still take the old write pin.
-- The issued command is unknown after a reset until the first command is issued. Every reader qualifies it with the slot kind of its stage, and the scheduler gets the command's tenant from a copy that is reset.
+- The write pin of each RAM is a select bit without reset (``ks_update_select_ix0`` from the key select for the index RAM, ``ix_update_select_bk0`` from the index stage for the banks) ANDed with the issued command's opcode and, for a bank, its bit of the bank mask. The select bit is loaded every cycle with the kind of the slot entering the stage, so it reads 0 from the first edge in reset on.
+- The same select bit chooses between the command's address and the pass's address. The write address and data come from the issued command and its row data, which the update engine holds in registers without reset.
+- The enable is the read OR the write. A reset can lower the read, which only moves or drops a read, and leaves a write's enable high.
+- Slots before their RAM stage when the reset asserts are lost with the rest of the pipeline, because the kind registers that load the select bits are reset.
+- The select bits and the issued command are unknown at power-up until the first edge, so the first edge of a power-up reset may write an unknown word. The memories hold no defined contents then. Every other reader of the command qualifies it with the slot kind of its stage, and the scheduler gets the command's tenant from a copy that is reset.
 
-A reset can still move a read, which is harmless. ``make formal`` checks these rules over the netlist (see the verification notes, section Formal proofs).
+``make formal`` checks these rules over the netlist (see the verification notes, section Formal proofs).
 
 Layout
 ------
@@ -191,16 +192,16 @@ Each unit is synthesized on its own at the slow corner, then placed and routed b
 
 Unit ports have maximum delays of 30 % of the period and minimum delays of 25 ps, on inputs and outputs alike (``syn/pac_unit.sdc``). The delays count from the clock at a register of the unit, because the other end of each port is a register of another unit on the same clock tree. The two minimum delays split the 50 ps hold uncertainty between the driving and the receiving unit, and together they must not exceed it. A driving unit has to deliver its outputs no earlier than 50 - 25 = 25 ps after the clock, which is exactly the arrival a receiving unit assumes at its inputs, so the two halves compose and every hand-off between registers of two units is checked for hold against the whole uncertainty. A path that crosses units is therefore timed in two halves, each within its budget, and as a whole only in the synthesis of ``pac_top``.
 
-A unit passes when every net is routed, the router reports no DRC violation, no setup or hold slack is negative at either corner, every port has separate minimum and maximum delays and the routed netlist is proved equal to the RTL. Hold repair aims 20 ps above zero, because hold repaired on estimated wires was missed by a few picoseconds once the routed wires were extracted.
+A unit passes when every net is routed, the router reports no DRC violation, no setup or hold slack is negative at either corner, every port has separate minimum and maximum delays and the routed netlist is proved equal to the RTL. Hold repair aims 20 ps above zero, because hold repaired on estimated wires loses margin once the routed wires are extracted. The index stage and the bucket match aim 60 ps above zero, because their update command runs from the ports straight to the data pins of several macros, and those paths lost up to 37 ps.
 
 =====================  =======  =========  ========  =======  ========  =======  ========  ===  ===========
 Unit                   Cells    Area um2   WC setup  WC hold  BC setup  BC hold  Unrouted  DRC  Equivalence
 =====================  =======  =========  ========  =======  ========  =======  ========  ===  ===========
 V4 pac_pass_sched        4,041        514     124.1     62.8     494.6     17.3         0    0  proved
 V4 pac_key_select       10,573      1,104     439.9     53.3     972.3     16.0         0    0  proved
-V4 pac_index_stage       3,437     13,931     919.5     49.4   1,204.3      7.5         0    0  proved
+V4 pac_index_stage       5,435     14,088     775.1     58.9   1,134.6     12.9         0    0  proved
 V4 pac_spill_table     111,303     13,783     824.8     61.4   1,167.3     15.2         0    0  proved
-V4 pac_bucket_match     33,195     48,198     669.4     64.8     782.8     10.5         0    0  proved
+V4 pac_bucket_match     36,607     48,432     577.9     99.4     742.0     41.1         0    0  proved
 V4 pac_update_engine    20,536      2,492     586.3     74.2     715.9     16.3         0    0  proved
 V4 pac_key_buffer       28,154      4,695      80.7     64.3     810.5     15.6         0    0  proved
 V4 pac_ingress           8,146        963     179.8     59.4     522.9     19.8         0    0  proved
@@ -209,9 +210,9 @@ V4 pac_regs             34,422      4,507     391.1     42.1     674.5     12.3 
 V4 pac_counters         20,804      3,295     266.0     74.0     555.6     17.8         0    0  proved
 V6 pac_pass_sched        4,038        514     127.5     63.8     494.6     17.7         0    0  proved
 V6 pac_key_select       16,877      1,835     332.0     59.6     905.6     15.6         0    0  proved
-V6 pac_index_stage       6,116     14,249     904.5     64.3   1,190.8     17.0         0    0  proved
+V6 pac_index_stage      10,235     14,553     898.6    130.5   1,183.6     39.0         0    0  proved
 V6 pac_spill_table     220,736     26,828     818.5     51.0   1,161.0     10.5         0    0  proved
-V6 pac_bucket_match     27,788     47,815     676.7     10.0     778.7      2.6         0    0  proved
+V6 pac_bucket_match     34,158     48,314     560.8     70.9     732.5     44.2         0    0  proved
 V6 pac_update_engine    20,565      2,483     704.1     67.2     770.6     14.2         0    0  proved
 V6 pac_key_buffer       28,748      5,585     116.1     60.7     826.1     14.7         0    0  proved
 V6 pac_ingress          19,092      2,236     184.7     60.7     524.2     19.3         0    0  proved

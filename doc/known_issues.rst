@@ -12,12 +12,12 @@ Missed targets and limits
 -------------------------
 
 - Timing of the key buffer: full-size V4 synthesis (``make synth``) meets 450 MHz by its layout estimate, but with only 0.7 ps to spare on the worst path, from the conversion order (``convert_shared_q``) to ``key_xoff``, and the next three paths (+16.1 to +17.0 ps) run from the completion into the ordinary admission flags. All four worst register paths of the design are in the key buffer. Before this report was moved to the estimate, the same logic was reported at -248 ps before repair. The key buffer has no size parameter, and its own layout meets the clock at both corners, worst setup +80.7 ps at WC in V4 (``make pnr``), but ``pac_top`` has not been laid out whole, so the margin at the top level is unproven.
-- Hold at BC meets with only 2.6 ps to spare in the V6 bucket match and 7.5 ps in the V4 index stage (``make pnr``), where repair aims at 20 ps, because hold repaired on estimated wires loses margin once the routed wires are extracted.
+- Hold at BC meets with only 10.5 ps to spare in the V6 spill table, 12.3 ps in the V4 register block and 12.9 ps in the V4 index stage (``make pnr``), where repair aims at 20 ps (60 ps in the index stage), because hold repaired on estimated wires loses margin once the routed wires are extracted.
 - Layout of the full-size reorder buffer (``make pnr``, block ``v4/pac_result_rob_full``): after two attempts the 64 register files do not route. Their pins all sit on one edge, and the router leaves M4 spacing violations in front of them. The better attempt, with a 6 um halo, ended detailed routing with 3,697 violations and unrouted nets, the fewest during routing being 1,366, so the block has no sign-off timing and no equivalence result. Setup after global routing met WC with 386 ps to spare.
 - The synthesis report gives only the worst four paths of each kind (register or port to register or port), so a unit that none of them reaches has no figure of its own, only the bound that its paths have more slack than the fourth of their kind.
 - Capacity: one tenant of 32K V4 rules (16K V6) cannot be placed in 4,096 bucket rows, because replicas, part-filled rows and the free-row reserve also take slots. About 22K to 24K ACL-style V4 rules fit at index width 14, and firewall-style sets of 32K overflow the 64 spill entries. The bucket memory holds 32,768 rule slots (16,384 in V6) as specified.
 - Update slots come at most once every 7 cycles whatever ``UPDATE_GAP`` says, because the update engine holds a command until its slot has passed the bucket stage.
-- A reset that asserts within the skew of a RAM pin's fan-out before a clock edge can still leave a bucket row write taken by some of its banks or macros and not by others, since each macro sees the falling write pin at its own time. An index entry lies in one macro, so its write is whole or not done. The pin rules keep every write that is taken at its own address with its own data, and ``make formal`` checks them on settled values within one cycle only, so glitches of the synthesized pin logic are not covered either.
+- A reset that asserts within the capture window of the edge that brings a write to its RAM stage can leave that stage's select bit (``ks_update_select_ix0`` or ``ix_update_select_bk0``) metastable, since its input falls with the reset. If it resolves later than the macros' setup allows, a bucket row can be written by some of its macros and not by others. Any asynchronous reset assertion has such a window at some register. ``make formal`` checks the pins on settled values within one cycle, so glitches of the synthesized enable and address logic are not covered.
 - Of the insert-rate tests only ``top_insert_rate_v6_s90`` places its base set with chains longer than one row (up to three rows, 1.18 on average), so in V4 inserts into longer chains are measured only by their cost per change in ``top_hitless_saturated_v4_s83``, not by a rate.
 - The register block refuses a reserve sum above 116, but the raise margin already keeps raised reserves at or below 112, so only the unit testbench can reach that rule alone.
 - Both admission flags of the key buffer are low in the first cycle after reset, so in that cycle a tenant below its reserve cannot be admitted. The budget checker allows for that cycle.

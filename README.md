@@ -2,7 +2,7 @@
 
 Potomac-ACL is a 16-tenant 5-tuple ACL classification engine for a 200 Gb/s multi-tenant edge-firewall chip. Each key makes one or more passes through a single in-order pipeline, one hash-partitioned bucket pass per cycle at a 450 MHz target on ASAP7. The first match by priority wins, results leave in per-source order, and rules are updated without stopping lookups. The V4 and V6 variants are built from one source.
 
-This is release 1.0 of the engine. Every feature below is built and tested, every unit is laid out, and no data corruption or hang is known in operation. A reset landing within the skew of a write pin before a clock edge can leave a bucket row partly written, as listed. The targets it misses are listed in `doc/known_issues.rst`. Beside it, the repository holds the first companion block, the connection tracker described under [Connection tracker](#connection-tracker), which is built and tested but not yet laid out.
+This is release 1.0 of the engine. Every feature below is built and tested, every unit is laid out, and no data corruption or hang is known. The targets it misses are listed in `doc/known_issues.rst`. Beside it, the repository holds the first companion block, the connection tracker described under [Connection tracker](#connection-tracker), which is built and tested but not yet laid out.
 
 ```
  key x4 --> ingress --> key buffer (128 entries, per-tenant lists) --> pass scheduler (WDRR, update share)
@@ -45,7 +45,7 @@ The interface is specified in `doc/interface.rst` and the design in `doc/design.
 
 `make lint test elab` is the test command. `.ci/run` installs what it needs and runs `make lint elab formal mutants test coverage`:
 
-- `formal` runs SymbiYosys at the proof size (`formal/`). It proves the scheduler's service bound for every weight, the reorder buffer's order and progress, and the key budget's headroom sums and admission order by k-induction, and the key-buffer lists and the budget's counts and shared pool to a depth of 5 cycles. A SAT check over the reduced `pac_top` shows that a reset can neither raise a write pin of the index or bucket RAMs nor move a write's address or data.
+- `formal` runs SymbiYosys at the proof size (`formal/`). It proves the scheduler's service bound for every weight, the reorder buffer's order and progress, and the key budget's headroom sums and admission order by k-induction, and the key-buffer lists and the budget's counts and shared pool to a depth of 5 cycles. A SAT check over the reduced `pac_top` shows that a reset never changes a write pin of the index or bucket RAMs nor a write's address or data, so it can neither start, drop nor split a write.
 - `mutants` applies the planted faults of `dv/mutants/mutants.tsv` (engine) and `dv/mutants/ct_mutants.tsv` (tracker), which are deliberate test bugs, to copies of the RTL and runs the test named for each.
 - `coverage` measures line and branch coverage of the engine's RTL in Verilator and checks the cover points of the test plan. The tracker has no coverage measurement and no formal proof yet.
 
@@ -71,7 +71,7 @@ Every figure below was measured by the target named beside it on the current sou
 | Passes per cycle, all tenants on one source, one key in six with four passes | at least 0.97 | 0.9960 | `make test`, `top_single_source_chains_v4_s67` |
 | Line and branch coverage of the RTL | at least 90% each | 99.5% and 99.8% (V4), 99.5% and 99.6% (V6), every point missed unreachable | `make coverage` |
 | Full-size V4 synthesis at the slow corner, 450 MHz, slack by synthesis's layout estimate after its own sizing and buffering | no negative slack | 204,717 cells, met, worst path +0.7 ps in the key buffer (conversion order to `key_xoff`), every register path outside the key buffer above +16.9 ps | `make synth` |
-| Layout at reduced sizes, WC and BC corners, 450 MHz, unit port minimum delays that compose (25 ps in, 25 ps out) | routed, no DRC, no negative slack, equal to RTL | met by all 22 unit layouts (11 units, V4 and V6), worst setup +80.7 ps (V4 key buffer at WC), worst hold +2.6 ps (V6 bucket match at BC) | `make pnr` |
+| Layout at reduced sizes, WC and BC corners, 450 MHz, unit port minimum delays that compose (25 ps in, 25 ps out) | routed, no DRC, no negative slack, equal to RTL | met by all 22 unit layouts (11 units, V4 and V6), worst setup +80.7 ps (V4 key buffer at WC), worst hold +10.5 ps (V6 spill table at BC) | `make pnr` |
 | Layout of the full-size reorder buffer (2,048 slots per source, 64 register files), WC and BC corners, 450 MHz | routed, no DRC, no negative slack, equal to RTL | missed: detailed routing ended with 3,697 violations and unrouted nets (fewest 1,366), so no sign-off or equivalence, setup +386 ps at WC after global routing | `make pnr`, block `v4/pac_result_rob_full` |
 | Synthesized reduced V4 netlist from unknown register values | passes one top-level test, every control output known after reset | `single_tenant` passes, 8,920 cycles checked | `make pnr` |
 
