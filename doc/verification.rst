@@ -420,9 +420,9 @@ Each property also checks that its premise can occur, and the check fails on a p
 proved, on a vacuous one, on a latch or memory in front of the pins, on ``rst_n`` reaching a pin
 through logic alone, and on a report that lacks a row for any macro and property. A write pin decoded
 from the slot kind fails the last property on every macro. The 20 macros of each variant give 100
-properties, all proved, in 17 s (V4) and 21 s (V6) of ``make formal``. The check looks at settled
-values within one cycle, so glitches of the synthesized enable and address logic are not covered (see
-the known issues).
+properties, all proved, in 17 to 48 s (V4) and 21 to 64 s (V6) of ``make formal``, by the load of
+the machine. The check looks at settled values within one cycle, so glitches of the synthesized enable
+and address logic are not covered (see the known issues).
 
 Coverage
 --------
