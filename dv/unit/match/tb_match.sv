@@ -476,34 +476,46 @@ module tb_match;
     return -1;
   endfunction
 
-  function automatic slot_t first_slot(int entry);
-    slot_t slot;
-    int length;
-    int row;
-    int roll;
-    length = 1 + pick(MaxChain);
-    row = pick(BucketRows - length + 1);
-    slot = bubble_slot();
+  // Claims the entry for the key and fills the first pass of a chain of length rows at row
+  function automatic slot_t claim_first_pass(slot_t slot, int entry, pac_key_t key, int row,
+                                             int length);
     entry_busy[entry] = 1'b1;
     busy_count++;
-    entry_key[entry].key = make_key(row, length);
+    entry_key[entry].key = key;
     entry_key[entry].source = SourceWidth'($urandom);
     entry_key[entry].rob_slot = RobSlotWidth'($urandom);
     entry_generation[entry] = 1'($urandom);
 
     slot.bk0.kind = PassFirst;
     slot.bk0.entry = EntryWidth'(entry);
-    slot.bk0.tenant = entry_key[entry].key.tenant;
+    slot.bk0.tenant = key.tenant;
     slot.bk0.generation = entry_generation[entry];
     slot.bk0.source = entry_key[entry].source;
     slot.bk0.rob_slot = entry_key[entry].rob_slot;
-    slot.bk0.key = entry_key[entry].key;
+    slot.bk0.key = key;
+    slot.bk0.disabled = 1'b0;
+    slot.bk0.error = 1'b0;
+    slot.bk0.skip = 1'b0;
+    slot.bk0.chain.row = RowWidth'(row);
+    slot.bk0.chain.rows_left = RowsLeftWidth'(length - 1);
+    return slot;
+  endfunction
+
+  function automatic slot_t first_slot(int entry);
+    slot_t slot;
+    int length;
+    int row;
+    int roll;
+    pac_key_t key;
+    length = 1 + pick(MaxChain);
+    row = pick(BucketRows - length + 1);
+    slot = bubble_slot();
+    key = make_key(row, length);
+    slot = claim_first_pass(slot, entry, key, row, length);
     roll = pick(100);
     slot.bk0.disabled = roll < 8;
     slot.bk0.error = (roll >= 8) && (roll < 13);
     slot.bk0.skip = (roll >= 13) && (roll < 23);
-    slot.bk0.chain.row = RowWidth'(row);
-    slot.bk0.chain.rows_left = RowsLeftWidth'(length - 1);
 
     // Key select sets disabled, and error for an invalid epoch set. The index
     // stage adds error for a bad chain and skip for an invalid entry.
@@ -1060,26 +1072,7 @@ module tb_match;
     slot_t slot;
     int entry;
     entry = allocate_entry();
-    slot = bubble_slot();
-    entry_busy[entry] = 1'b1;
-    busy_count++;
-    entry_key[entry].key = key;
-    entry_key[entry].source = SourceWidth'($urandom);
-    entry_key[entry].rob_slot = RobSlotWidth'($urandom);
-    entry_generation[entry] = 1'($urandom);
-
-    slot.bk0.kind = PassFirst;
-    slot.bk0.entry = EntryWidth'(entry);
-    slot.bk0.tenant = key.tenant;
-    slot.bk0.generation = entry_generation[entry];
-    slot.bk0.source = entry_key[entry].source;
-    slot.bk0.rob_slot = entry_key[entry].rob_slot;
-    slot.bk0.key = key;
-    slot.bk0.disabled = 1'b0;
-    slot.bk0.error = 1'b0;
-    slot.bk0.skip = 1'b0;
-    slot.bk0.chain.row = RowWidth'(row);
-    slot.bk0.chain.rows_left = '0;
+    slot = claim_first_pass(bubble_slot(), entry, key, row, 1);
     slot.ix0 = slot.bk0;
     slot.ix0.chain = random_pass().chain;
     return slot;
