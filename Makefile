@@ -77,38 +77,58 @@ synth: rtl/pac_v4.f rtl/conntrack/pac_ct_v4.f syn/pac_top.sdc
 	@$(call synth_summary,$(BUILD_DIR)/synth/ct_v4)
 
 # LAYOUT, REDUCED SIZES, WC AND BC CORNERS
-# Each unit is synthesized, placed and routed by OpenROAD-flow-scripts from
-# syn/config.mk, checked from the flow's reports and proved equal to its RTL.
-# The reduced pac_top is synthesized whole for one gate-level test.
+# Each unit of the engine and of the tracker is synthesized, placed and routed
+# by OpenROAD-flow-scripts from syn/config.mk, checked from the flow's reports
+# and proved equal to its RTL. The reduced pac_top and pac_ct_top are
+# synthesized whole for one gate-level test each.
 PNR_DIR := $(BUILD_DIR)/pnr
 PNR_UNITS ?= pac_pass_sched pac_key_select pac_index_stage pac_spill_table pac_bucket_match \
 	pac_update_engine pac_key_buffer pac_ingress pac_result_rob pac_regs pac_counters
-PNR_PARAMETERS := BUCKET_ROWS=512 INDEX_DEPTH=8192 ROB_SLOTS=128
+CT_PNR_UNITS ?= pac_ct_ingress pac_ct_sched pac_ct_table pac_ct_stash pac_ct_track pac_ct_cuckoo \
+	pac_ct_aging pac_ct_regs
+PNR_PARAMETERS := BUCKET_ROWS=512 INDEX_DEPTH=8192 ROB_SLOTS=128 ROWS_PER_WAY=1024
 PNR_CORES ?= 3
-PNR_BLOCKS := $(foreach variant,$(VARIANTS),$(addprefix $(variant)/,$(PNR_UNITS)))
+PNR_BLOCKS := $(foreach variant,$(VARIANTS),$(addprefix $(variant)/,$(PNR_UNITS) $(CT_PNR_UNITS)))
 # Blocks named with a _full suffix keep the full sizes of their unit. The reorder
 # buffer reads no field of its ports that depends on the variant, so V4 stands
 # for both.
 PNR_FULL_BLOCKS ?= v4/pac_result_rob_full
 PNR_BLOCKS += $(PNR_FULL_BLOCKS)
-# Sources of a unit: the package, the common blocks, its own file and the units
-# it instantiates.
-PNR_COMMON_RTL := rtl/pac_pkg.sv $(wildcard rtl/common/*.sv)
+# Sources of a unit: its package, the common blocks, its own file and the units
+# it instantiates. Tracker units sit in rtl/conntrack with their own package and
+# file lists.
+pnr_is_ct = $(filter pac_ct_%,$(1))
+pnr_rtl = $(if $(call pnr_is_ct,$(1)),rtl/conntrack/$(1).sv,rtl/$(1).sv)
+pnr_file_list = $(if $(call pnr_is_ct,$(1)),rtl/conntrack/pac_ct_$(2).f,rtl/pac_$(2).f)
+pnr_package = $(if $(call pnr_is_ct,$(1)),rtl/conntrack/pac_ct_pkg.sv,rtl/pac_pkg.sv)
+PNR_COMMON_RTL := $(wildcard rtl/common/*.sv)
 PNR_SUBMODULES_pac_bucket_match := pac_rule_match
 PNR_SUBMODULES_pac_key_buffer := pac_key_budget
 PNR_SUBMODULES_pac_spill_table := pac_rule_match
 PNR_SUBMODULES_pac_top := $(filter-out pac_pkg pac_top,$(basename $(notdir $(wildcard rtl/pac_*.sv))))
+PNR_SUBMODULES_pac_ct_ingress := pac_ct_hash
+PNR_SUBMODULES_pac_ct_cuckoo := pac_ct_hash
+PNR_SUBMODULES_pac_ct_stash := pac_ct_age
+PNR_SUBMODULES_pac_ct_regs := pac_ct_counters
+PNR_SUBMODULES_pac_ct_track := pac_ct_age pac_ct_result_queue pac_ct_track_decide pac_ct_track_tcp \
+	pac_ct_track_view
+PNR_SUBMODULES_pac_ct_top := $(filter-out pac_ct_pkg pac_ct_top,$(basename $(notdir \
+	$(wildcard rtl/conntrack/pac_ct_*.sv))))
 PNR_FLOW_FILES := syn/config.mk syn/pac_unit.sdc syn/pac_top.sdc syn/pnr/floorplan.tcl \
 	syn/pnr/hold_repair.tcl syn/pnr/macro_pin_tracks.tcl syn/pnr/signoff_report.tcl
 PNR_GATE_TEST := single_tenant
 PNR_GATE_SEED := 35
+CT_PNR_GATE_TEST := smoke
+CT_PNR_GATE_SEED := 107
 
 pnr_unit = $(patsubst %_full,%,$(notdir $(1)))
 pnr_variant = $(patsubst %/,%,$(dir $(1)))
-pnr_sdc = syn/$(if $(filter pac_top,$(1)),pac_top,pac_unit).sdc
-pnr_sources = $(PNR_COMMON_RTL) $(patsubst %,rtl/%.sv,$(1) $(PNR_SUBMODULES_$(1)))
+pnr_sdc = syn/$(if $(filter pac_top pac_ct_top,$(1)),pac_top,pac_unit).sdc
+pnr_sources = $(call pnr_package,$(1)) $(PNR_COMMON_RTL) $(foreach module,$(1) $(PNR_SUBMODULES_$(1)),$(call \
+	pnr_rtl,$(module)))
 pnr_parameters = $(foreach pair,$(PNR_PARAMETERS),$(if $(shell grep -Eqs \
-	'^\s*parameter\s+(int\s+)?(unsigned\s+)?$(firstword $(subst =, ,$(pair)))\b' rtl/$(1).sv && echo yes),$(pair)))
+	'^\s*parameter\s+(int\s+)?(unsigned\s+)?$(firstword $(subst =, ,$(pair)))\b' $(call pnr_rtl,$(1)) && \
+	echo yes),$(pair)))
 pnr_block_parameters = $(if $(filter %_full,$(1)),,$(call pnr_parameters,$(call pnr_unit,$(1))))
 
 .PHONY: pnr pnr-blocks pnr-gate pnr-tools
@@ -117,13 +137,15 @@ pnr_block_parameters = $(if $(filter %_full,$(1)),,$(call pnr_parameters,$(call 
 pnr:
 	@status=0; $(MAKE) --no-print-directory -k pnr-blocks pnr-gate || status=1; \
 	python3 syn/pnr/check_reports.py --summary $(addprefix $(PNR_DIR)/,$(PNR_BLOCKS)) || status=1; \
-	echo "gate-level v4/pac_top: $$(cat $(PNR_DIR)/gate/result.txt 2>/dev/null || echo not run)"; \
-	grep -qx pass $(PNR_DIR)/gate/result.txt 2>/dev/null || status=1; exit $$status
+	for gate in gate:pac_top gate_ct:pac_ct_top; do \
+	  echo "gate-level v4/$${gate#*:}: $$(cat $(PNR_DIR)/$${gate%%:*}/result.txt 2>/dev/null || echo not run)"; \
+	  grep -qx pass $(PNR_DIR)/$${gate%%:*}/result.txt 2>/dev/null || status=1; \
+	done; exit $$status
 
 pnr-blocks: $(foreach block,$(PNR_BLOCKS),$(PNR_DIR)/$(block)/signoff.json \
 	$(PNR_DIR)/$(block)/equivalence/result.txt)
 
-pnr-gate: $(PNR_DIR)/gate/result.txt
+pnr-gate: $(PNR_DIR)/gate/result.txt $(PNR_DIR)/gate_ct/result.txt
 
 pnr-tools:
 	@for command in $(PNR_TOOL_COMMANDS) python3; do \
@@ -135,13 +157,13 @@ pnr-tools:
 $(PNR_DIR)/%/synth/netlist.v: $$(call pnr_sources,$$(call pnr_unit,$$*)) $$(call pnr_sdc,$$(call pnr_unit,$$*)) \
 	| pnr-tools
 	@rm -rf $(@D) && mkdir -p $(@D)
-	$(call pnr_synth_run,$(call pnr_unit,$*),rtl/pac_$(call pnr_variant,$*).f,$(call pnr_sdc,$(call \
-	  pnr_unit,$*)),$(@D),$(call pnr_block_parameters,$*))
+	$(call pnr_synth_run,$(call pnr_unit,$*),$(call pnr_file_list,$(call pnr_unit,$*),$(call \
+	  pnr_variant,$*)),$(call pnr_sdc,$(call pnr_unit,$*)),$(@D),$(call pnr_block_parameters,$*))
 
 $(PNR_DIR)/%/reference/ref.v: $$(call pnr_sources,$$(call pnr_unit,$$*)) | pnr-tools
 	@rm -rf $(@D) && mkdir -p $(@D)
-	$(call pnr_ref_run,$(call pnr_unit,$*),rtl/pac_$(call pnr_variant,$*).f,$(@D),$(call \
-	  pnr_block_parameters,$*))
+	$(call pnr_ref_run,$(call pnr_unit,$*),$(call pnr_file_list,$(call pnr_unit,$*),$(call \
+	  pnr_variant,$*)),$(@D),$(call pnr_block_parameters,$*))
 
 $(PNR_DIR)/%/flow/done: $(PNR_DIR)/%/synth/netlist.v $(PNR_FLOW_FILES)
 	@rm -rf $(@D) && mkdir -p $(@D)
@@ -173,6 +195,23 @@ $(PNR_DIR)/gate/result.txt: $(PNR_DIR)/v4/pac_top/synth/netlist.v syn/pnr/pac_ga
 	$(call gate_sim_run,$(@D)/files.f,tb_top_reduced,$(PNR_GATE_SEED),+TEST=$(PNR_GATE_TEST) \
 	  +seed=$(PNR_GATE_SEED),$(@D)/sim.log) || { tail -20 $(@D)/sim.log; echo fail > $@; exit 1; }
 	@grep -q 'TEST PASSED tb_top_reduced $(PNR_GATE_TEST)' $(@D)/sim.log && \
+	  grep -Eq 'gate reset check: [1-9][0-9]* cycles after reset checked, 0 with' $(@D)/sim.log && \
+	  echo pass > $@ || { echo fail > $@; exit 1; }
+
+# The tracker's netlist runs its top-level testbench at the testbench's default
+# size, which is the layout size. Tests that read the design's inner signals are
+# compiled out of this build.
+$(PNR_DIR)/gate_ct/result.txt: $(PNR_DIR)/v4/pac_ct_top/synth/netlist.v syn/pnr/pac_ct_gate_reset_check.sv \
+	$(wildcard dv/conntrack/*)
+	@rm -f $@ && mkdir -p $(@D)
+	parameters=$$(echo $(call pnr_parameters,pac_ct_top) | sed -E 's/([A-Z_]+)=([0-9]+)/parameter int \1 = \2,/g; s/,$$//'); \
+	  sed "0,/^module pac_ct_top(/s//module pac_ct_top #($$parameters) (/" $< > $(@D)/pac_ct_top_gates.v
+	{ echo +define+PAC_GATE_NETLIST; echo rtl/conntrack/pac_ct_pkg.sv; grep -v '^-f rtl/' dv/conntrack/tb_files.f; \
+	  cat $(MACRO_LIST); echo syn/pnr/pac_ct_gate_reset_check.sv; echo $(PNR_CELL_MODELS) | tr ' ' '\n'; \
+	  echo $(@D)/pac_ct_top_gates.v; } > $(@D)/files.f
+	$(call gate_sim_run,$(@D)/files.f,tb_ct_top,$(CT_PNR_GATE_SEED),+TEST=$(CT_PNR_GATE_TEST) \
+	  +seed=$(CT_PNR_GATE_SEED),$(@D)/sim.log) || { tail -20 $(@D)/sim.log; echo fail > $@; exit 1; }
+	@grep -q 'TEST PASSED tb_ct_top $(CT_PNR_GATE_TEST)' $(@D)/sim.log && \
 	  grep -Eq 'gate reset check: [1-9][0-9]* cycles after reset checked, 0 with' $(@D)/sim.log && \
 	  echo pass > $@ || { echo fail > $@; exit 1; }
 

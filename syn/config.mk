@@ -52,7 +52,7 @@ export GDS_ALLOW_EMPTY = fake.*
 # FLOORPLAN
 # Utilization counts the macros too, and the banks of fakeram need room
 # between them for the wide read buses.
-PAC_MACRO_UNITS = pac_index_stage pac_bucket_match pac_key_buffer pac_result_rob pac_top
+PAC_MACRO_UNITS = pac_index_stage pac_bucket_match pac_key_buffer pac_result_rob pac_top pac_ct_table pac_ct_top
 # The full-size reorder buffer is mostly its 64 register files, which need
 # channels between them for their pins, so it gets a lower utilization.
 ifeq ($(PAC_BLOCK),pac_result_rob_full)

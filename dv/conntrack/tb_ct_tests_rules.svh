@@ -43,8 +43,12 @@ endtask
 // The victim slot of a MOVE is a counter that advances with every MOVE the scheduler takes, across walks, so
 // the slots of successive MOVEs after reset run 0, 1, 2, 3 and wrap. The slot chooses which connection leaves
 // a full row, which neither the results nor the events show, so the MOVE port is watched inside the block
-// while the full-rows test keeps walks running.
+// while the full-rows test keeps walks running. A synthesized netlist has no such port, so there the test
+// fails at once.
 task automatic test_victim_slots();
+`ifdef PAC_GATE_NETLIST
+  $fatal(1, "TEST FAILED victim_slots: the MOVE port inside the block is not in a netlist");
+`else
   bit watching;
   int moves;
   int wrong;
@@ -74,6 +78,7 @@ task automatic test_victim_slots();
   figure("victim_slots_moves", moves);
   ct_check(wrong == 0, $sformatf("%0d of %0d MOVEs with the wrong victim slot", wrong, moves));
   ct_check(moves > 2 * SlotsPerRow, $sformatf("only %0d MOVEs taken, too few to wrap the victim slot", moves));
+`endif
 endtask
 
 task automatic run_rule_test(string name, output bit found);
