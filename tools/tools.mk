@@ -65,7 +65,10 @@ tools-versions:
 # $(call synth_run,FILE_LIST,OUTPUT_DIR,TOP)
 SYNTH_COMMAND := gatesyn
 synth_run = SYNTH_THREADS=$${SYNTH_THREADS:-$$(nproc)} TMPDIR=/tmp $(SYNTH_COMMAND) tools/synth.tcl $(1) $(2) $(3) > $(2).log 2>&1 || { tail -20 $(2).log; exit 1; }
-synth_summary = grep -h 'FLOW-040' $(1).log && awk -f tools/worst_paths.awk $(1)/estimate.txt | sort -k2 -n > $(1)/worst_by_unit.txt && cat $(1)/worst_by_unit.txt
+# The summary fails unless the layout estimate says that the clock is met.
+synth_summary = grep -h 'FLOW-040' $(1).log && awk -f tools/worst_paths.awk $(1)/estimate.txt | sort -k2 -n > \
+	$(1)/worst_by_unit.txt && cat $(1)/worst_by_unit.txt && { grep -Eq 'FLOW-040\].* is met with [0-9.]+ ps to spare' \
+	$(1).log || { echo "synth: $(1) does not meet the clock" >&2; exit 1; }; }
 
 # LAYOUT
 # Synthesis of a layout block at the slow corner, its reference for the
