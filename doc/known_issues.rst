@@ -11,7 +11,7 @@ No test of the engine is known to fail. Four tests of the connection tracker fai
 Missed targets and limits
 -------------------------
 
-- Timing of the key buffer: full-size V4 synthesis (``make synth``) meets 450 MHz by its layout estimate, but with only 0.7 ps to spare on the worst path, from the conversion order (``convert_shared_q``) to ``key_xoff``, and the next three paths (+16.1 to +17.0 ps) run from the completion into the ordinary admission flags. All four worst register paths of the design are in the key buffer. Before this report was moved to the estimate, the same logic was reported at -248 ps before repair. The key buffer has no size parameter, and its own layout meets the clock at both corners, worst setup +80.7 ps at WC in V4 (``make pnr``), but ``pac_top`` has not been laid out whole, so the margin at the top level is unproven.
+- Timing of the key buffer: full-size V4 synthesis (``make synth``) meets 450 MHz by its layout estimate with 17.1 ps to spare on the worst path, from the completion register of the bucket match (``complete_data_rb0``) into the key budget's conversion order (``convert_q``), and the next three paths (+18.0 to +22.9 ps) end there too. These four are the worst register paths of the engine. Before this report was moved to the estimate, the same logic was reported at -248 ps before repair. The path crosses from the bucket match into the key buffer, so no unit layout times it whole, and ``pac_top`` has not been laid out whole, so the margin at the top level is unproven.
 - Hold at BC meets with only 10.5 ps to spare in the V6 spill table, 12.3 ps in the V4 register block and 12.9 ps in the V4 index stage (``make pnr``), where repair aims at 20 ps (60 ps in the index stage), because hold repaired on estimated wires loses margin once the routed wires are extracted.
 - Layout of the full-size reorder buffer (``make pnr``, block ``v4/pac_result_rob_full``): after two attempts the 64 register files do not route. Their pins all sit on one edge, and the router leaves M4 spacing violations in front of them. The better attempt, with a 6 um halo, ended detailed routing with 3,697 violations and unrouted nets, the fewest during routing being 1,366, so the block has no sign-off timing and no equivalence result. Setup after global routing met WC with 386 ps to spare.
 - The synthesis report gives only the worst four paths of each kind (register or port to register or port), so a unit that none of them reaches has no figure of its own, only the bound that its paths have more slack than the fourth of their kind.

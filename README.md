@@ -70,7 +70,7 @@ Every figure below was measured by the target named beside it on the current sou
 | Update slot spacing, back-to-back one-beat commands at `UPDATE_GAP` 2, 7 and 13, lookups idle and saturated | one slot every 7 cycles, or every `UPDATE_GAP` where larger | 7.00, 7.00 and 13.00 cycles (V4 and V6) | `make test`, `top_update_slot_spacing_v4_s216`, `_v6_s217` |
 | Passes per cycle, all tenants on one source, one key in six with four passes | at least 0.97 | 0.9960 | `make test`, `top_single_source_chains_v4_s67` |
 | Line and branch coverage of the RTL | at least 90% each | 99.5% and 99.8% (V4), 99.5% and 99.6% (V6), every point missed unreachable | `make coverage` |
-| Full-size V4 synthesis at the slow corner, 450 MHz, slack by synthesis's layout estimate after its own sizing and buffering | no negative slack | 204,717 cells, met, worst path +0.7 ps in the key buffer (conversion order to `key_xoff`), every register path outside the key buffer above +16.9 ps | `make synth` |
+| Full-size V4 synthesis at the slow corner, 450 MHz, slack by synthesis's layout estimate after its own sizing and buffering | no negative slack | 204,901 cells, met, worst path +17.1 ps (the bucket match's completion register to the key budget's conversion order) | `make synth` |
 | Layout at reduced sizes, WC and BC corners, 450 MHz, unit port minimum delays that compose (25 ps in, 25 ps out) | routed, no DRC, no negative slack, equal to RTL | met by all 22 unit layouts (11 units, V4 and V6), worst setup +80.7 ps (V4 key buffer at WC), worst hold +10.5 ps (V6 spill table at BC) | `make pnr` |
 | Layout of the full-size reorder buffer (2,048 slots per source, 64 register files), WC and BC corners, 450 MHz | routed, no DRC, no negative slack, equal to RTL | missed: detailed routing ended with 3,697 violations and unrouted nets (fewest 1,366), so no sign-off or equivalence, setup +386 ps at WC after global routing | `make pnr`, block `v4/pac_result_rob_full` |
 | Synthesized reduced V4 netlist from unknown register values | passes one top-level test, every control output known after reset | `single_tenant` passes, 8,920 cycles checked | `make pnr` |
