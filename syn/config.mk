@@ -74,7 +74,10 @@ export CORE_MARGIN = 2
 # above zero. In the index stage and the bucket match the update command runs
 # from the ports straight to the data pins of several macros, and those paths
 # lost up to 37 ps at BC once routed, so those two units aim 60 ps above zero.
-ifneq ($(filter $(PAC_UNIT),pac_index_stage pac_bucket_match),)
+# So do the tracker's table, stash, track and cuckoo units, which capture whole
+# rows and stash entries from their ports and ended 1 to 5 ps above zero, or
+# just below it, at BC with 20.
+ifneq ($(filter $(PAC_UNIT),pac_index_stage pac_bucket_match pac_ct_table pac_ct_stash pac_ct_track pac_ct_cuckoo),)
   export HOLD_SLACK_MARGIN = 60
 else
   export HOLD_SLACK_MARGIN = 20
@@ -83,6 +86,21 @@ export PRE_CTS_TCL = $(PAC_SYN_DIR)/pnr/hold_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(PAC_SYN_DIR)/pnr/hold_repair.tcl
 
 export PRE_FLOORPLAN_TCL = $(PAC_SYN_DIR)/pnr/floorplan.tcl
+
+# PINS
+# Pins go on M4 and M6 at the left and right edges and on M5 and M7 at the top
+# and bottom, on every track. Several tracker units have 10,000 to 21,000 port
+# bits, and on M4 and M5 alone at every second track their dies grew to 640 um
+# a side at 2 % utilization; the V6 track unit then missed setup by 925 ps,
+# about 1 ns of it in buffered wires from the pins to its cells. The flow hides the pin
+# placer's settings from the floorplan step, which sizes the die by them, so
+# both read these.
+export PAC_PIN_LAYERS_H = M4 M6
+export PAC_PIN_LAYERS_V = M5 M7
+export PAC_PIN_SPACING = 1
+export IO_PLACER_H = $(PAC_PIN_LAYERS_H)
+export IO_PLACER_V = $(PAC_PIN_LAYERS_V)
+export PLACE_PINS_ARGS = -min_distance $(PAC_PIN_SPACING) -min_distance_in_tracks
 
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(PAC_SYN_DIR)/pnr/signoff_report.tcl
