@@ -138,8 +138,10 @@ pnr:
 	@status=0; $(MAKE) --no-print-directory -k pnr-blocks pnr-gate || status=1; \
 	python3 syn/pnr/check_reports.py --summary $(addprefix $(PNR_DIR)/,$(PNR_BLOCKS)) || status=1; \
 	for gate in gate:pac_top gate_ct:pac_ct_top; do \
-	  echo "gate-level v4/$${gate#*:}: $$(cat $(PNR_DIR)/$${gate%%:*}/result.txt 2>/dev/null || echo not run)"; \
-	  grep -qx pass $(PNR_DIR)/$${gate%%:*}/result.txt 2>/dev/null || status=1; \
+	  result=$(PNR_DIR)/$${gate%%:*}/result.txt; netlist=$(PNR_DIR)/v4/$${gate#*:}/synth/netlist.v; \
+	  if [ -f $$result ] && { [ ! -f $$netlist ] || [ ! $$result -nt $$netlist ]; }; then echo stale > $$result; fi; \
+	  echo "gate-level v4/$${gate#*:}: $$(cat $$result 2>/dev/null || echo not run)"; \
+	  grep -qx pass $$result 2>/dev/null || status=1; \
 	done; exit $$status
 
 pnr-blocks: $(foreach block,$(PNR_BLOCKS),$(PNR_DIR)/$(block)/signoff.json \
@@ -155,18 +157,19 @@ pnr-tools:
 
 .SECONDEXPANSION:
 $(PNR_DIR)/%/synth/netlist.v: $$(call pnr_sources,$$(call pnr_unit,$$*)) $$(call pnr_sdc,$$(call pnr_unit,$$*)) \
-	| pnr-tools
+	$$(call pnr_file_list,$$(call pnr_unit,$$*),$$(call pnr_variant,$$*)) | pnr-tools
 	@rm -rf $(@D) && mkdir -p $(@D)
 	$(call pnr_synth_run,$(call pnr_unit,$*),$(call pnr_file_list,$(call pnr_unit,$*),$(call \
 	  pnr_variant,$*)),$(call pnr_sdc,$(call pnr_unit,$*)),$(@D),$(call pnr_block_parameters,$*))
 
-$(PNR_DIR)/%/reference/ref.v: $$(call pnr_sources,$$(call pnr_unit,$$*)) | pnr-tools
+$(PNR_DIR)/%/reference/ref.v: $$(call pnr_sources,$$(call pnr_unit,$$*)) $$(call pnr_file_list,$$(call \
+	pnr_unit,$$*),$$(call pnr_variant,$$*)) | pnr-tools
 	@rm -rf $(@D) && mkdir -p $(@D)
 	$(call pnr_ref_run,$(call pnr_unit,$*),$(call pnr_file_list,$(call pnr_unit,$*),$(call \
 	  pnr_variant,$*)),$(@D),$(call pnr_block_parameters,$*))
 
 $(PNR_DIR)/%/flow/done: $(PNR_DIR)/%/synth/netlist.v $(PNR_FLOW_FILES)
-	@rm -rf $(@D) && mkdir -p $(@D)
+	@rm -rf $(@D) $(PNR_DIR)/$*/signoff.json $(PNR_DIR)/$*/equivalence && mkdir -p $(@D)
 	env MAKEFLAGS= make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
 	  PAC_UNIT=$(call pnr_unit,$*) PAC_VARIANT=$(call pnr_variant,$*) PAC_NETLIST=$(abspath $<) \
 	  PAC_BLOCK=$(notdir $*) \
@@ -178,14 +181,14 @@ $(PNR_DIR)/%/signoff.json: $(PNR_DIR)/%/flow/done syn/pnr/check_reports.py
 	python3 syn/pnr/check_reports.py --flow-dir $(PNR_DIR)/$*/flow \
 	  --design $(call pnr_unit,$*)_$(call pnr_variant,$*) --block $* --out $@
 
-$(PNR_DIR)/%/equivalence/result.txt: $(PNR_DIR)/%/flow/done $(PNR_DIR)/%/reference/ref.v
+$(PNR_DIR)/%/equivalence/result.txt: $(PNR_DIR)/%/flow/done $(PNR_DIR)/%/reference/ref.v tools/pnr_eqcheck.sh
 	$(call pnr_equivalence_run,$(call pnr_unit,$*),$(PNR_DIR)/$*/reference,$(PNR_DIR)/$*/flow/results/asap7/$(call \
 	  pnr_unit,$*)_$(call pnr_variant,$*)/base/6_final.v,$(PNR_DIR)/$*/synth/stages,$(@D))
 
 # The testbench sets the sizes as parameters of pac_top, so the netlist gets them
 # back, without effect.
 $(PNR_DIR)/gate/result.txt: $(PNR_DIR)/v4/pac_top/synth/netlist.v syn/pnr/pac_gate_reset_check.sv \
-	$(wildcard dv/tb/*)
+	$(wildcard dv/tb/*) $(MACRO_LIST) $(MAKEFILE_LIST)
 	@rm -f $@ && mkdir -p $(@D)
 	parameters=$$(echo $(call pnr_parameters,pac_top) | sed -E 's/([A-Z_]+)=([0-9]+)/parameter int \1 = \2,/g; s/,$$//'); \
 	  sed "0,/^module pac_top(/s//module pac_top #($$parameters) (/" $< > $(@D)/pac_top_gates.v
@@ -202,7 +205,7 @@ $(PNR_DIR)/gate/result.txt: $(PNR_DIR)/v4/pac_top/synth/netlist.v syn/pnr/pac_ga
 # size, which is the layout size. Tests that read the design's inner signals are
 # compiled out of this build.
 $(PNR_DIR)/gate_ct/result.txt: $(PNR_DIR)/v4/pac_ct_top/synth/netlist.v syn/pnr/pac_ct_gate_reset_check.sv \
-	$(wildcard dv/conntrack/*)
+	$(wildcard dv/conntrack/*) $(MACRO_LIST) $(MAKEFILE_LIST)
 	@rm -f $@ && mkdir -p $(@D)
 	parameters=$$(echo $(call pnr_parameters,pac_ct_top) | sed -E 's/([A-Z_]+)=([0-9]+)/parameter int \1 = \2,/g; s/,$$//'); \
 	  sed "0,/^module pac_ct_top(/s//module pac_ct_top #($$parameters) (/" $< > $(@D)/pac_ct_top_gates.v

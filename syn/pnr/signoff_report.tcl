@@ -31,6 +31,19 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# CONSTRAINT GAPS
+# Every line that the constraint check prints is a gap: an unclocked register,
+# an untimed endpoint, a port without a delay or a loop.
+with_output_to_variable gap_text {
+  check_setup -no_clock -unconstrained_endpoints -loops -no_input_delay -no_output_delay
+}
+set gaps [lsearch -all -inline -not [split $gap_text "\n"] {}]
+puts $out "section checks"
+puts $out "constraint_gaps [llength $gaps]"
+foreach gap [lrange $gaps 0 19] {
+  puts $out "gap [string map {" " _} [string trim $gap]]"
+}
+
 # ROUTING
 # A signal net with two or more pins and no wire is open.
 set block [ord::get_db_block]
