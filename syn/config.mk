@@ -32,7 +32,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # The key buffer packs its register files among some 20,000 cells. With a 2 um
 # halo the placer left channels of about 2.5 um at their pin edges, which the
 # router could not clear, so that unit gets 6 um. The full-size reorder buffer
-# left some 5,000 M4 spacing faults between its 64 register files at 2 um.
+# with its 64 register files gets 6 um too; it was laid out and proved at that.
 ifeq ($(PAC_UNIT),pac_key_buffer)
   export MACRO_PLACE_HALO = 6 6
 else ifeq ($(PAC_BLOCK),pac_result_rob_full)
@@ -43,8 +43,10 @@ endif
 # The macro placer puts register files at any nanometre. In the reduced reorder
 # buffer and the key buffer one of them then had an M5 track over its pins, and
 # the router shorted its vias there to the rails behind the pins, so their
-# macros are moved onto the track grid.
-ifneq ($(filter $(PAC_BLOCK),pac_result_rob pac_key_buffer),)
+# macros are moved onto the track grid. Without this the full-size reorder
+# buffer ended its route with thousands of such faults; with it the route ends
+# clean.
+ifneq ($(filter $(PAC_BLOCK),pac_result_rob pac_result_rob_full pac_key_buffer),)
   export POST_MACRO_PLACE_TCL = $(PAC_SYN_DIR)/pnr/macro_pin_tracks.tcl
 endif
 export GDS_ALLOW_EMPTY = fake.*
