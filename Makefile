@@ -100,6 +100,7 @@ PNR_BLOCKS += $(PNR_FULL_BLOCKS)
 pnr_is_ct = $(filter pac_ct_%,$(1))
 pnr_rtl = $(if $(call pnr_is_ct,$(1)),rtl/conntrack/$(1).sv,rtl/$(1).sv)
 pnr_file_list = $(if $(call pnr_is_ct,$(1)),rtl/conntrack/pac_ct_$(2).f,rtl/pac_$(2).f)
+pnr_file_lists = $(foreach variant,$(VARIANTS),$(call pnr_file_list,$(1),$(variant)))
 pnr_package = $(if $(call pnr_is_ct,$(1)),rtl/conntrack/pac_ct_pkg.sv,rtl/pac_pkg.sv)
 PNR_COMMON_RTL := $(wildcard rtl/common/*.sv)
 PNR_SUBMODULES_pac_bucket_match := pac_rule_match
@@ -139,8 +140,8 @@ pnr:
 	python3 syn/pnr/check_reports.py --summary $(addprefix $(PNR_DIR)/,$(PNR_BLOCKS)) || status=1; \
 	for gate in gate:pac_top gate_ct:pac_ct_top; do \
 	  result=$(PNR_DIR)/$${gate%%:*}/result.txt; netlist=$(PNR_DIR)/v4/$${gate#*:}/synth/netlist.v; \
-	  if [ -f $$result ] && { [ ! -f $$netlist ] || [ ! $$result -nt $$netlist ]; }; then echo stale > $$result; fi; \
-	  echo "gate-level v4/$${gate#*:}: $$(cat $$result 2>/dev/null || echo not run)"; \
+	  if [ -f $$result ] && { [ ! -f $$netlist ] || [ ! $$result -nt $$netlist ]; }; then rm -f $$result; fi; \
+	  echo "gate-level v4/$${gate#*:}: $$(cat $$result 2>/dev/null || echo not run or stale)"; \
 	  grep -qx pass $$result 2>/dev/null || status=1; \
 	done; exit $$status
 
@@ -157,13 +158,13 @@ pnr-tools:
 
 .SECONDEXPANSION:
 $(PNR_DIR)/%/synth/netlist.v: $$(call pnr_sources,$$(call pnr_unit,$$*)) $$(call pnr_sdc,$$(call pnr_unit,$$*)) \
-	$$(call pnr_file_list,$$(call pnr_unit,$$*),$$(call pnr_variant,$$*)) | pnr-tools
+	$$(call pnr_file_lists,$$(call pnr_unit,$$*)) | pnr-tools
 	@rm -rf $(@D) && mkdir -p $(@D)
 	$(call pnr_synth_run,$(call pnr_unit,$*),$(call pnr_file_list,$(call pnr_unit,$*),$(call \
 	  pnr_variant,$*)),$(call pnr_sdc,$(call pnr_unit,$*)),$(@D),$(call pnr_block_parameters,$*))
 
-$(PNR_DIR)/%/reference/ref.v: $$(call pnr_sources,$$(call pnr_unit,$$*)) $$(call pnr_file_list,$$(call \
-	pnr_unit,$$*),$$(call pnr_variant,$$*)) | pnr-tools
+$(PNR_DIR)/%/reference/ref.v: $$(call pnr_sources,$$(call pnr_unit,$$*)) $$(call pnr_file_lists,$$(call \
+	pnr_unit,$$*)) | pnr-tools
 	@rm -rf $(@D) && mkdir -p $(@D)
 	$(call pnr_ref_run,$(call pnr_unit,$*),$(call pnr_file_list,$(call pnr_unit,$*),$(call \
 	  pnr_variant,$*)),$(@D),$(call pnr_block_parameters,$*))
@@ -188,7 +189,7 @@ $(PNR_DIR)/%/equivalence/result.txt: $(PNR_DIR)/%/flow/done $(PNR_DIR)/%/referen
 # The testbench sets the sizes as parameters of pac_top, so the netlist gets them
 # back, without effect.
 $(PNR_DIR)/gate/result.txt: $(PNR_DIR)/v4/pac_top/synth/netlist.v syn/pnr/pac_gate_reset_check.sv \
-	$(wildcard dv/tb/*) $(MACRO_LIST) $(MAKEFILE_LIST)
+	$(wildcard dv/tb/*) $(MACRO_LIST) Makefile tools/tools.mk
 	@rm -f $@ && mkdir -p $(@D)
 	parameters=$$(echo $(call pnr_parameters,pac_top) | sed -E 's/([A-Z_]+)=([0-9]+)/parameter int \1 = \2,/g; s/,$$//'); \
 	  sed "0,/^module pac_top(/s//module pac_top #($$parameters) (/" $< > $(@D)/pac_top_gates.v
@@ -202,11 +203,14 @@ $(PNR_DIR)/gate/result.txt: $(PNR_DIR)/v4/pac_top/synth/netlist.v syn/pnr/pac_ga
 	  echo pass > $@ || { echo fail > $@; exit 1; }
 
 # The tracker's netlist runs its top-level testbench at the testbench's default
-# size, which is the layout size. Tests that read the design's inner signals are
-# compiled out of this build.
+# size, which must be the layout size. A test that reads the design's inner
+# signals fails at once in this build.
 $(PNR_DIR)/gate_ct/result.txt: $(PNR_DIR)/v4/pac_ct_top/synth/netlist.v syn/pnr/pac_ct_gate_reset_check.sv \
-	$(wildcard dv/conntrack/*) $(MACRO_LIST) $(MAKEFILE_LIST)
+	$(wildcard dv/conntrack/*.sv dv/conntrack/*.svh dv/conntrack/*.f) $(MACRO_LIST) Makefile tools/tools.mk
 	@rm -f $@ && mkdir -p $(@D)
+	@grep -Eq 'parameter int ROWS_PER_WAY = $(patsubst ROWS_PER_WAY=%,%,$(filter ROWS_PER_WAY=%,$(PNR_PARAMETERS)))\b' \
+	  dv/conntrack/tb_ct_top.sv || { echo "pnr: the tracker testbench's default size is not the layout size" >&2; \
+	  echo fail > $@; exit 1; }
 	parameters=$$(echo $(call pnr_parameters,pac_ct_top) | sed -E 's/([A-Z_]+)=([0-9]+)/parameter int \1 = \2,/g; s/,$$//'); \
 	  sed "0,/^module pac_ct_top(/s//module pac_ct_top #($$parameters) (/" $< > $(@D)/pac_ct_top_gates.v
 	{ echo +define+PAC_GATE_NETLIST; echo rtl/conntrack/pac_ct_pkg.sv; grep -v '^-f rtl/' dv/conntrack/tb_files.f; \

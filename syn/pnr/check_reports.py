@@ -113,10 +113,11 @@ def port_bits(netlist, problems):
     return bits
 
 
-# Timing commands that would take a path out of the checks or ease it. The
-# unit constraints have none.
-EXCEPTIONS = ("set_false_path", "set_multicycle_path", "set_max_delay", "set_min_delay", "set_disable_timing",
-              "set_case_analysis", "set_max_time_borrow")
+# The only commands the unit constraints give. Any other one, an exception, a
+# derate, a clock group or a latency, could take a path out of the checks or
+# ease it.
+SDC_COMMANDS = ("current_design", "create_clock", "set_clock_uncertainty", "set_propagated_clock",
+                "set_input_delay", "set_output_delay")
 
 
 def check_constraints(sdc, bits, args, problems):
@@ -131,12 +132,19 @@ def check_constraints(sdc, bits, args, problems):
     expected = {("input", "max"): args.input_max, ("input", "min"): args.input_min,
                 ("output", "max"): args.output_max, ("output", "min"): args.output_min}
     wrong = []
+    libraries = False
     for line in sdc.read_text().splitlines():
         words = line.split()
         if not words:
             continue
         if words[0] == "#" and len(words) > 1 and words[1] == "libraries:":
             check_corner_libraries(line, problems)
+            libraries = True
+            continue
+        if words[0].startswith("#"):
+            continue
+        if words[0] not in SDC_COMMANDS:
+            problems.append(f"{sdc.name}: command outside the unit constraints: {line.strip()}")
             continue
         ports = re.findall(r"get_ports \{([^}]*)\}", line) or re.findall(r"get_ports (\S+?)\]", line)
         names = [name for group in ports for name in group.split()]
@@ -150,8 +158,6 @@ def check_constraints(sdc, bits, args, problems):
             uncertainties.append(float(match.group(1)) if match else None)
         elif words[0] == "set_propagated_clock":
             propagated = True
-        elif words[0] in EXCEPTIONS:
-            problems.append(f"{sdc.name}: timing exception: {line.strip()}")
         elif words[0] in ("set_input_delay", "set_output_delay"):
             direction = "input" if words[0] == "set_input_delay" else "output"
             kinds = [kind for kind in ("min", "max") if f"-{kind}" in words] or ["min", "max"]
@@ -161,6 +167,8 @@ def check_constraints(sdc, bits, args, problems):
                     wrong.append(f"{direction} -{kind} {words[1] if len(words) > 1 else '?'}")
             for name in names:
                 delays[direction].setdefault(name, set()).update(kinds)
+    if not libraries:
+        problems.append(f"{sdc.name}: no libraries line, so the corners' libraries are unknown")
     if not periods:
         problems.append(f"{sdc.name}: no clock")
     for value in periods:
@@ -233,8 +241,8 @@ def check_block(args):
                 problems.append(f"no {check} slack at corner {corner}")
             elif value < 0:
                 problems.append(f"{check} slack {value} ps at corner {corner}")
-    if figures.get("constraint_gaps", 1) != 0:
-        problems.append(f"{figures.get('constraint_gaps')} constraint gaps, such as {figures.get('gaps', ['?'])[0]}")
+    if figures.get("constraint_gaps", 0) != 0:
+        problems.append(f"{figures['constraint_gaps']} kinds of constraint gap, such as {figures.get('gaps', ['?'])[0]}")
     if figures.get("unrouted", 1) != 0:
         problems.append(f"{figures.get('unrouted')} unrouted nets")
     if figures.get("routed_check") != 1:
@@ -276,7 +284,10 @@ def summary(blocks):
         signoff = folder / "signoff.json"
         equivalence = folder / "equivalence" / "result.txt"
         done = folder / "flow" / "done"
-        figures = json.loads(signoff.read_text()) if signoff.is_file() else {}
+        try:
+            figures = json.loads(signoff.read_text()) if signoff.is_file() else {}
+        except ValueError:
+            figures = {"pass": False}
         lines = equivalence.read_text().splitlines() if equivalence.is_file() else []
         verdict = lines[0] if lines else "not run"
         # Results count only if they are newer than the layout they are about.
