@@ -186,51 +186,53 @@ The index RAM and the bucket banks keep their contents through a reset, and ``rs
 Layout
 ------
 
-We lay out the block on ASAP7 unit by unit with ``make pnr``, at reduced sizes (``BUCKET_ROWS`` 512, ``INDEX_DEPTH`` 8192, ``ROB_SLOTS`` 128). At these sizes the whole V4 ``pac_top`` synthesizes to about 170,000 cells, far more than one layout run takes comfortably, and the spill table alone is 72,000 cells in V4 and 143,000 in V6.
+We lay out the block on ASAP7 unit by unit with ``make pnr``, at reduced sizes (``BUCKET_ROWS`` 512, ``INDEX_DEPTH`` 8192, ``ROB_SLOTS`` 128). At these sizes the whole V4 ``pac_top`` synthesizes to about 170,000 cells, far more than one layout run takes comfortably, and the spill table alone is 72,000 cells in V4 and 143,000 in V6. The reorder buffer is laid out at full size as well. The tracker's units go through the same flow; their layouts are described in the tracker's design notes.
 
-Each unit is synthesized on its own at the slow corner, then placed and routed by OpenROAD-flow-scripts from ``syn/config.mk`` and timed at the WC and BC corners at 450 MHz. The fakeram macros of the index stage and bucket match and the register files of the reorder buffer keep a 2 um halo. The key buffer places its register files among some 20,000 cells, and with a 2 um halo the router could not clear the narrow channels left at their pin edges, so its halo is 6 um. The key select and update engine have more port bits than the edge of a die sized by their cells can hold, so their die is sized by the pins instead.
+Each unit is synthesized on its own at the slow corner, then placed and routed by OpenROAD-flow-scripts from ``syn/config.mk`` and timed at the WC and BC corners at 450 MHz. The fakeram macros of the index stage and bucket match and the register files of the reduced reorder buffer keep a 2 um halo. The key buffer places its register files among some 20,000 cells, and with a 2 um halo the router could not clear the narrow channels left at their pin edges, so its halo is 6 um, as is that of the full-size reorder buffer.
+
+Pins go on M4 and M6 at the left and right edges of a unit and on M5 and M7 at the top and bottom, one on every track. Where a unit has more port bits than the edge of a die sized by its cells can hold, the die is sized by the pins instead, with a quarter of the places to spare (``syn/pnr/floorplan.tcl``). Of the engine's units the key select and the V6 update engine are sized that way. With pins on M4 and M5 alone at every second track, the V6 tracker units of 11,000 to 21,300 port bits got dies of 350 to 670 um a side, the track unit's at 2 % utilization, and the V6 track unit missed setup by 925 ps, about 1 ns of the path being buffered wire from a pin to its cells (``make pnr`` with those pin settings).
 
 Unit ports have maximum delays of 30 % of the period and minimum delays of 25 ps, on inputs and outputs alike (``syn/pac_unit.sdc``). The delays count from the clock at a register of the unit, because the other end of each port is a register of another unit on the same clock tree. The two minimum delays split the 50 ps hold uncertainty between the driving and the receiving unit, and together they must not exceed it. A driving unit has to deliver its outputs no earlier than 50 - 25 = 25 ps after the clock, which is exactly the arrival a receiving unit assumes at its inputs, so the two halves compose and every hand-off between registers of two units is checked for hold against the whole uncertainty. A path that crosses units is therefore timed in two halves, each within its budget, and as a whole only in the synthesis of ``pac_top``.
 
-A unit passes when every net is routed, the router reports no DRC violation, no setup or hold slack is negative at either corner, every port has separate minimum and maximum delays and the routed netlist is proved equal to the RTL. Hold repair aims 20 ps above zero, because hold repaired on estimated wires loses margin once the routed wires are extracted. The index stage and the bucket match aim 60 ps above zero, because their update command runs from the ports straight to the data pins of several macros, and those paths lost up to 37 ps.
+A unit passes when every net is routed, the router reports no DRC violation at the end of the route, no setup or hold slack is negative at either corner and no failing path is listed, the final timing read the extracted wires with the slow libraries at WC and the fast ones at BC, the constraint check finds no unclocked register, untimed endpoint, loop or port without a delay, every port has separate minimum and maximum delays equal to the budget, the clock has its period, uncertainty and propagated latency, there is no timing exception, and the routed netlist is proved equal to the RTL (``syn/pnr/check_reports.py``). Results older than the layout they describe count as not run or stale. Hold repair aims 20 ps above zero, because hold repaired on estimated wires loses margin once the routed wires are extracted. The index stage and the bucket match aim 60 ps above zero, because their update command runs from the ports straight to the data pins of several macros, and those paths lost up to 37 ps.
 
 =====================  =======  =========  ========  =======  ========  =======  ========  ===  ===========
 Unit                   Cells    Area um2   WC setup  WC hold  BC setup  BC hold  Unrouted  DRC  Equivalence
 =====================  =======  =========  ========  =======  ========  =======  ========  ===  ===========
-V4 pac_pass_sched        4,041        514     124.1     62.8     494.6     17.3         0    0  proved
-V4 pac_key_select       10,573      1,104     439.9     53.3     972.3     16.0         0    0  proved
-V4 pac_index_stage       5,435     14,088     775.1     58.9   1,134.6     12.9         0    0  proved
-V4 pac_spill_table     111,303     13,783     824.8     61.4   1,167.3     15.2         0    0  proved
-V4 pac_bucket_match     36,607     48,432     577.9     99.4     742.0     41.1         0    0  proved
-V4 pac_update_engine    20,536      2,492     586.3     74.2     715.9     16.3         0    0  proved
-V4 pac_key_buffer       28,154      4,695      80.7     64.3     810.5     15.6         0    0  proved
-V4 pac_ingress           8,146        963     179.8     59.4     522.9     19.8         0    0  proved
-V4 pac_result_rob        7,070      2,054     731.7     48.0   1,132.2     16.9         0    0  proved
-V4 pac_regs             34,422      4,507     391.1     42.1     674.5     12.3         0    0  proved
-V4 pac_counters         20,804      3,295     266.0     74.0     555.6     17.8         0    0  proved
-V6 pac_pass_sched        4,038        514     127.5     63.8     494.6     17.7         0    0  proved
-V6 pac_key_select       16,877      1,835     332.0     59.6     905.6     15.6         0    0  proved
-V6 pac_index_stage      10,235     14,553     898.6    130.5   1,183.6     39.0         0    0  proved
-V6 pac_spill_table     220,736     26,828     818.5     51.0   1,161.0     10.5         0    0  proved
-V6 pac_bucket_match     34,158     48,314     560.8     70.9     732.5     44.2         0    0  proved
-V6 pac_update_engine    20,565      2,483     704.1     67.2     770.6     14.2         0    0  proved
-V6 pac_key_buffer       28,748      5,585     116.1     60.7     826.1     14.7         0    0  proved
-V6 pac_ingress          19,092      2,236     184.7     60.7     524.2     19.3         0    0  proved
-V6 pac_result_rob        7,180      2,061     729.5     53.1   1,127.7     16.4         0    0  proved
-V6 pac_regs             42,557      5,518     421.9     58.5     631.1     15.3         0    0  proved
-V6 pac_counters         20,763      3,294     250.4     77.5     547.9     19.1         0    0  proved
+V4 pac_pass_sched       4,027        512     101.2     62.9     482.7     17.6         0    0  proved
+V4 pac_key_select       9,856      1,045     639.1     66.0   1,087.3     18.2         0    0  proved
+V4 pac_index_stage      5,611     14,095     833.2     62.6   1,162.3     23.8         0    0  proved
+V4 pac_spill_table    111,416     13,858     854.7     65.4   1,183.4     13.8         0    0  proved
+V4 pac_bucket_match    37,637     48,584     610.5     79.0     747.9     32.9         0    0  proved
+V4 pac_update_engine   20,497      2,474     688.7     75.6     765.4     18.4         0    0  proved
+V4 pac_key_buffer      27,828      4,676      80.0     50.5     802.4     15.1         0    0  proved
+V4 pac_ingress          8,142        961     179.1     58.9     523.3     18.9         0    0  proved
+V4 pac_result_rob       7,130      2,059     737.9     51.2   1,133.3     13.9         0    0  proved
+V4 pac_regs            34,026      4,450     390.3     64.6     640.0     18.1         0    0  proved
+V4 pac_counters        20,804      3,294     248.2     81.1     547.9     17.8         0    0  proved
+V6 pac_pass_sched       4,042        514     125.9     69.4     491.6     18.4         0    0  proved
+V6 pac_key_select      16,409      1,785     587.6     70.2   1,051.5     19.0         0    0  proved
+V6 pac_index_stage     10,364     14,554     899.2    127.7   1,192.7     40.9         0    0  proved
+V6 pac_spill_table    219,903     26,740     801.3     19.9   1,150.3      6.5         0    0  proved
+V6 pac_bucket_match    36,408     48,486     498.7     75.6     733.0     45.8         0    0  proved
+V6 pac_update_engine   20,408      2,455     716.0     53.5     778.5     18.1         0    0  proved
+V6 pac_key_buffer      29,182      5,611      67.8     69.7     808.3     17.4         0    0  proved
+V6 pac_ingress         18,974      2,224     201.2     59.3     522.2     19.0         0    0  proved
+V6 pac_result_rob       7,155      2,060     730.6     53.0   1,125.3     15.4         0    0  proved
+V6 pac_regs            40,375      5,364     525.8     61.0     683.3     17.4         0    0  proved
+V6 pac_counters        20,699      3,282     289.9     65.0     563.9     17.8         0    0  proved
 =====================  =======  =========  ========  =======  ========  =======  ========  ===  ===========
 
-Slacks are in picoseconds after extraction of the routed wires, all from ``make pnr``. Cells and area count the port, clock and hold buffers of the layout, and the area includes the macros of the index stage, bucket match, key buffer and reorder buffer. Most of the growth over synthesis is hold buffers, and port buffers in the key select. The clock uncertainty of 50 ps also applies to hold, and the spill table alone takes 34,511 (V4) and 64,924 (V6) hold buffers. With an input minimum delay of 25 ps, a register loaded straight from a port needs about 45 ps of delay after the port at BC, so such registers take hold buffers too. The ingress, which captures whole keys from its ports, takes 3,224 (V4) and 7,723 (V6), more than the stock limit of repair allows, so every repair has the highest limit it accepts, 100 % of the instances.
+Slacks are in picoseconds after extraction of the routed wires, all from ``make pnr``. Cells and area count the port, clock and hold buffers of the layout, and the area includes the macros of the index stage, bucket match, key buffer and reorder buffer. Most of the growth over synthesis is hold buffers, and port buffers in the key select. The clock uncertainty of 50 ps also applies to hold, and the spill table alone takes 34,627 (V4) and 63,377 (V6) hold buffers. With an input minimum delay of 25 ps, a register loaded straight from a port needs about 45 ps of delay after the port at BC, so such registers take hold buffers too. The ingress, which captures whole keys from its ports, takes 3,217 (V4) and 7,639 (V6), more than the stock limit of repair allows, so every repair has the highest limit it accepts, 100 % of the instances.
 
-The register files have 24 nm M4 pins on one edge, 24 nm in front of their own power rails, and the macro placer puts them at any nanometre. Where an M5 track crossed a pin near its outer end, the router grew the via landing into the rails and left shorts and spacing faults in front of that register file, some 300 in each of the reduced reorder buffer and key buffer. In those two units ``syn/pnr/macro_pin_tracks.tcl`` therefore moves each register file after placement by at most half a track, so that its pins lie midway between two M5 tracks and on an M4 track, and blocks the M5 track just inside the pin edge over the macro.
+The register files have 24 nm M4 pins on one edge, 24 nm in front of their own 96 nm M4 power rails, and the macro placer puts them at any nanometre. Where an M5 track crossed a pin near its outer end, the router grew the via landing into the rails and left shorts and spacing faults in front of that register file, some 300 in each of the reduced reorder buffer and key buffer, and thousands in the full-size reorder buffer. In these three blocks ``syn/pnr/macro_pin_tracks.tcl`` therefore moves each register file after placement by at most half a track, so that its pins lie midway between two M5 tracks and on an M4 track, and blocks the M5 track just inside the pin edge over the macro. The pins are closer to the rails than the 72 nm that M4 asks beside wide metal, so while the router iterates it marks every wire on such a pin, about 4,000 markers in the full-size reorder buffer and 400 in the reduced one (in the logs of ``make pnr``). It does not keep these markers, and both routes end with no violation in its final count, which is what the layout check reads.
 
 The reduced V4 ``pac_top`` netlist from synthesis runs the top-level test ``single_tenant`` (seed 35) with the platform's cell models, every register starting unknown. A bound checker requires each handshake output, ``key_xoff`` and ``irq`` to be known on every cycle after reset release. The test passed, and 8,920 cycles were checked (``make pnr``).
 
-The reorder buffer is also laid out at full size, as block ``v4/pac_result_rob_full`` of ``make pnr``, with 2,048 slots per source in 64 register files. It reads no field of its ports that depends on the variant, so V4 stands for both. Synthesis gives 36,396 cells and 23,929 um2, of which the register files take 17,612 um2, and the core is 80,900 um2 at 30 % utilization. Each register file has all its pins on one edge, and the router could not clear the M4 spacing in front of them. With a 2 um halo some 5,000 violations were left after 19 iterations, when we stopped the run. With a 6 um halo detailed routing ended with 3,697 violations and unrouted nets, the fewest on the way being 1,366. Setup was met at WC after global routing with 386 ps to spare, but the block has no sign-off figures and no equivalence result, and ``make pnr`` reports it as failing. It was not laid out again under the present port budget, so these figures are for minimum delays of 5 % (inputs) and 2 % (outputs) of the period.
+The full-size reorder buffer is block ``v4/pac_result_rob_full`` of ``make pnr``, with 2,048 slots per source in 64 register files. It reads no field of its ports that depends on the variant, so V4 stands for both. Its core is about 80,900 um2 at 30 % utilization, because the register files need channels between them for their pins. It routes with no violation and is proved equal to its RTL: 63,121 cells and 26,308 um2 in all, setup +422.9 ps at WC and +964.3 ps at BC, hold +26.0 ps at WC and +9.3 ps at BC.
 
 What was not run:
 
-- Only the units without a size parameter (pass scheduler, key select, spill table, key buffer, ingress and counters) were laid out at full size, the full-size reorder buffer did not route, and ``pac_top`` was not laid out whole.
+- The units without a size parameter (pass scheduler, key select, spill table, key buffer, ingress and counters) and the reorder buffer were laid out at full size; the index stage, bucket match, update engine and register block only at the reduced sizes, and ``pac_top`` was not laid out whole.
 - The routed netlists were proved equal to the RTL but not simulated, and the gate-level test ran on the V4 synthesis netlist only.
-- The layouts were checked by the router's own DRC. No separate DRC or LVS deck was run on the GDS.
+- The layouts were checked by the router's own DRC. No separate DRC or LVS deck was run on the GDS. OpenROAD's own checker, run once over an earlier routed layout of the full-size reorder buffer (with pins on M4 and M5 only), marked about 600 places, mostly end-of-line rules on M2 to M6 across the die and about 15 at register-file pin corners; this was not followed up, nor run on the present layouts.

@@ -12,8 +12,10 @@ Missed targets and limits
 -------------------------
 
 - Timing of the key buffer: full-size V4 synthesis (``make synth``) meets 450 MHz by its layout estimate with 17.1 ps to spare on the worst path, from the completion register of the bucket match (``complete_data_rb0``) into the key budget's conversion order (``convert_q``), and the next three paths (+18.0 to +22.9 ps) end there too. These four are the worst register paths of the engine. Before this report was moved to the estimate, the same logic was reported at -248 ps before repair. The path crosses from the bucket match into the key buffer, so no unit layout times it whole, and ``pac_top`` has not been laid out whole, so the margin at the top level is unproven.
-- Hold at BC meets with only 10.5 ps to spare in the V6 spill table, 12.3 ps in the V4 register block and 12.9 ps in the V4 index stage (``make pnr``), where repair aims at 20 ps (60 ps in the index stage), because hold repaired on estimated wires loses margin once the routed wires are extracted.
-- Layout of the full-size reorder buffer (``make pnr``, block ``v4/pac_result_rob_full``): after two attempts the 64 register files do not route. Their pins all sit on one edge, and the router leaves M4 spacing violations in front of them. The better attempt, with a 6 um halo, ended detailed routing with 3,697 violations and unrouted nets, the fewest during routing being 1,366, so the block has no sign-off timing and no equivalence result. Setup after global routing met WC with 386 ps to spare.
+- Hold at BC meets with only 6.5 ps to spare in the V6 spill table, 9.3 ps in the full-size reorder buffer, 13.8 ps in the V4 spill table and 13.9 ps in the V4 reorder buffer (``make pnr``), where repair aims at 20 ps, because hold repaired on estimated wires loses margin once the routed wires are extracted.
+- The layout check requires that the final timing read the extracted wires, but it does not count drivers left without them; in a small unit those were unloaded adder outputs.
+- The layout check reads the router's own DRC count at the end of the route. OpenROAD's own checker, run once over an earlier routed layout of the full-size reorder buffer, marked about 600 places (mostly end-of-line rules on M2 to M6, about 15 at register-file pin corners) that the router does not count; they were not followed up, and that checker was not run on the present layouts.
+- ``make pnr`` given a shorter ``PNR_BLOCKS``, ``PNR_UNITS``, ``CT_PNR_UNITS`` or ``PNR_FULL_BLOCKS`` checks only the blocks named and can pass without the others, a gate-level result is not redone for a test or seed given on the command line, and a block's synthesis is not redone when only ``PNR_PARAMETERS`` or the synthesis options change, so ``build/pnr`` has to be removed after such a change.
 - The synthesis report gives only the worst four paths of each kind (register or port to register or port), so a unit that none of them reaches has no figure of its own, only the bound that its paths have more slack than the fourth of their kind.
 - Capacity: one tenant of 32K V4 rules (16K V6) cannot be placed in 4,096 bucket rows, because replicas, part-filled rows and the free-row reserve also take slots. About 22K to 24K ACL-style V4 rules fit at index width 14, and firewall-style sets of 32K overflow the 64 spill entries. The bucket memory holds 32,768 rule slots (16,384 in V6) as specified.
 - Update slots come at most once every 7 cycles whatever ``UPDATE_GAP`` says, because the update engine holds a command until its slot has passed the bucket stage.
@@ -33,8 +35,8 @@ The tracker's failing tests are listed in ``dv/tests/known_failing.txt`` with th
 
 - ``ct_isolation_v4_s129`` and ``ct_isolation_v6_s130`` fail: beside a tenant creating past its limit and stash cap, the other tenants, creating at about 0.17 keys per cycle in all, get ``FULL`` from a table load of 0.826 (V4, 15 results) and 0.844 (V6, 3 results), where the specification's target allows none below 0.95. The stash is drained only by cuckoo moves within the maintenance share, so when several of a tenant's creates meet two full rows faster than the walks place its two charged stash entries, its next such create gets ``FULL``. The first design of the cuckoo engine (one walk at a time, a round robin per walk) met the first such ``FULL`` at 0.738 and 0.690. This is the second (a walk per stash entry, a round robin per move, walks that ended at ``MAX_WALK`` put last), and the miss is listed with its figure. With ``MAINT_GAP`` 2 the same V4 run met none.
 - Capacity target missed: random creates offered every cycle meet the first ``FULL`` at a load of 0.606 (V4) and 0.692 (V6), where the specification's target is 0.95, so ``ct_first_full_rate_v4_s156`` and ``ct_first_full_rate_v6_s157`` fail. The stash is drained only by cuckoo moves within the maintenance share, so creates that meet two full rows arrive faster than the walks place them, and a tenant's third such create gets ``FULL`` while the table still has room. Offered one at a time, each after the previous result and once the stash is empty, the same creates meet it at 0.968 (V4) and 0.966 (V6) in ``ct_first_full_*``.
-- The tracker has no formal proof, no coverage measurement and no layout yet. Its bound checkers run in every simulation.
-- Full-size synthesis of the tracker (``make synth``) meets 450 MHz by the layout estimate with 11 ps to spare on its worst path, in the track unit (210,779 cells). The tracker is past 40,000 cells and has not been laid out.
+- The tracker has no formal proof and no coverage measurement yet. Its bound checkers run in every simulation.
+- Full-size synthesis of the tracker (``make synth``) meets 450 MHz by the layout estimate with 11 ps to spare on its worst path, in the track unit (210,779 cells). ``make pnr`` lays the tracker out unit by unit at 1024 rows per way, so the table at its full size (112 macros in V4) and the whole tracker are not laid out, and a path between two units is timed only in its two halves against the port budget.
 - ``pac_ram_sp`` selects the bank's output with a one-entry index when a bank is one macro deep (the V4 default size), which the elaboration check warns about as a read past the end (SV-276). The select only ever loads 0.
 - The write queues of the table hold 16 whole rows per way in flops, most of the table's registers (16,768 flop bits in V4 and 41,344 in V6).
 - A key taken before ``ENABLE`` falls can still create a connection, and the ``HASH_KEY`` rule reads the tenant counts one cycle old, so software must wait for the results of every key it sent before it writes a secret key, as the specification states.
@@ -50,7 +52,7 @@ Tracker testbench limits
 Not built yet
 -------------
 
-Every feature of the specification is built. The layout (``make pnr``) covers every unit in V4 and V6 but not ``pac_top`` whole, and the units with a size parameter are laid out only at the reduced sizes, because the full-size reorder buffer does not route yet.
+Every feature of the specification is built. The layout (``make pnr``) covers every unit of the engine and of the tracker in V4 and V6 but neither top whole, and of the units with a size parameter only the engine's reorder buffer is laid out at full size as well.
 
 Testbench limits
 ----------------

@@ -340,3 +340,37 @@ A flush is done when a pass that began after it has committed its last row. Scan
 The staging queue is 16 lanes of two entries. Event j of a commit goes to position ``write + j`` and position p lives in lane ``p mod 16``, so each lane takes at most one event per cycle and chooses it with one 9-way select from a 4-bit add and compare. The staging moves its oldest event into the event queue in every cycle in which it holds one. The event is dropped when the queue holds 16 events and none leaves on the port in that cycle. ``aging_sched_staging_free`` is registered and counts the commit of a cycle from the next cycle. ``event_tdata`` is driven from the queue entries through a 16-way read select, not straight from a flop.
 
 The aging checker counts the enabled cycles between ticks and requires each tick exactly ``TICK_CYCLES`` of them after the last tick or restart. It checks the scan spacing and that a ``SCAN`` is requested as soon as the gap allows, each ``SCAN`` op against its expected row, the pass pulse, the epochs, and ``FLUSH_PENDING`` against a model that numbers passes as they begin and clears a flush at the end of the first pass numbered after it. Shadow copies of the staging and event queues check that no commit overflows the staging, that events leave the staging and the port in commit and index order, that an event is dropped only at 16 waiting with none leaving, and that every staged event is either sent, dropped or still held.
+
+Layout
+------
+
+``make pnr`` lays the tracker out unit by unit, its eight units in V4 and V6, from the same ``syn/config.mk``, unit constraints and checks as the engine (the engine's design notes, section Layout). The tracker synthesizes to 210,779 cells at full size in V4, far past what one layout run takes comfortably. The units with a ``ROWS_PER_WAY`` parameter (ingress, table, cuckoo engine, aging and register block) are laid out at 1024 rows per way, the smallest size the specification allows, at which the top-level tests run; the scheduler, stash and track unit have no size parameter and are laid out at full size. At 1024 rows per way the table's banks are 256 rows deep, so V4 has 24 and V6 48 ``fakeram7_256x256`` macros.
+
+The stash, track and cuckoo units take whole stash entries and rows on their ports, 4,300 to 21,300 port bits, so in V6 their dies are sized by the pins (pins on M4 to M7 at every track). The table captures rows from its ports into the write queues and the other units capture whole entries, and with hold repair aimed 20 ps above zero they ended between -1.7 and +4.9 ps at BC (``make pnr`` with that aim), so the table, stash, track and cuckoo units aim 60 ps above zero. Hold buffers are then most of the table: 108,349 of its 212,877 cells in V4 and 259,623 of 515,690 in V6.
+
+=====================  =======  =========  ========  =======  ========  =======  ========  ===  ===========
+Unit                   Cells    Area um2   WC setup  WC hold  BC setup  BC hold  Unrouted  DRC  Equivalence
+=====================  =======  =========  ========  =======  ========  =======  ========  ===  ===========
+V4 pac_ct_ingress      17,565      2,139     255.7     55.9     748.8     18.3         0    0  proved
+V4 pac_ct_sched         2,958        320     361.9     39.1     610.0     19.4         0    0  proved
+V4 pac_ct_table       212,877     89,881     440.6     67.2     981.1     38.8         0    0  proved
+V4 pac_ct_stash        53,383      5,613     122.0    139.3     833.4     56.6         0    0  proved
+V4 pac_ct_track        62,994      6,910      31.7    146.1     688.4     39.7         0    0  proved
+V4 pac_ct_cuckoo       20,239      2,188      88.3    131.2     473.7     58.3         0    0  proved
+V4 pac_ct_aging        43,014      5,357     322.7     57.9     582.2     19.7         0    0  proved
+V4 pac_ct_regs         25,007      3,707     532.7     54.6     704.2     16.7         0    0  proved
+V6 pac_ct_ingress      43,420      5,272     365.0     71.5     648.3     16.8         0    0  proved
+V6 pac_ct_sched         5,297        561     412.7     49.8     636.5     19.5         0    0  proved
+V6 pac_ct_table       515,690    189,343     263.9     73.1     851.9     33.0         0    0  proved
+V6 pac_ct_stash       123,431     12,811     134.1    109.8     833.1     38.0         0    0  proved
+V6 pac_ct_track       131,844     14,308      49.8    128.4     514.3     54.4         0    0  proved
+V6 pac_ct_cuckoo       43,382      4,553      81.5    129.8     466.9     56.1         0    0  proved
+V6 pac_ct_aging       114,679     14,160     202.2     54.5     581.5     18.6         0    0  proved
+V6 pac_ct_regs         28,491      4,174     496.3     73.1     665.2     16.8         0    0  proved
+=====================  =======  =========  ========  =======  ========  =======  ========  ===  ===========
+
+Slacks are in picoseconds after extraction of the routed wires, all from ``make pnr``; cells and area count the port, clock and hold buffers, and the area includes the table's macros.
+
+The reduced V4 ``pac_ct_top`` netlist from synthesis (``ROWS_PER_WAY`` 1024) runs the top-level test ``smoke`` (seed 107) with the platform's cell models, every register starting unknown, and its scoreboard and reference model check every result. A bound checker requires every handshake output to be known on every cycle after reset release. The test passed, with 817 checks over 131 results, and 1,200 cycles after reset were checked (``make pnr``). A test that watches signals inside the block (``victim_slots``) fails at once in that build.
+
+Not run: the table at full size (8192 rows per way in V4, 112 macros, 4096 in V6) and ``pac_ct_top`` whole were not laid out; the routed netlists were proved equal to the RTL but not simulated; the gate-level test ran on the V4 synthesis netlist only.

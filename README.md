@@ -49,7 +49,7 @@ The interface is specified in `doc/interface.rst` and the design in `doc/design.
 - `mutants` applies the planted faults of `dv/mutants/mutants.tsv` (engine) and `dv/mutants/ct_mutants.tsv` (tracker), which are deliberate test bugs, to copies of the RTL and runs the test named for each.
 - `coverage` measures line and branch coverage of the engine's RTL in Verilator and checks the cover points of the test plan. The tracker has no coverage measurement and no formal proof yet.
 
-`make synth` (full-size synthesis at the slow corner, the engine and then the tracker), `make pnr` and `make model` (protocol models, and the tracker's pipeline model) run outside CI. The block is far past 40,000 cells, so `make pnr` lays it out unit by unit, all eleven units in V4 and V6, from one `syn/config.mk` and one SDC, at reduced sizes (512 bucket rows, 8K index entries and 128 reorder slots per source), and the reorder buffer also at full size in V4. It proves each routed netlist equal to its RTL and runs the synthesized reduced V4 `pac_top` through one top-level test from unknown register values.
+`make synth` (full-size synthesis at the slow corner, the engine and then the tracker; it fails unless both meet the clock), `make pnr` and `make model` (protocol models, and the tracker's pipeline model) run outside CI. Both blocks are far past 40,000 cells, so `make pnr` lays them out unit by unit, from one `syn/config.mk` and one SDC: the engine's eleven units and the tracker's eight, each in V4 and V6, at reduced sizes (512 bucket rows, 8K index entries and 128 reorder slots per source in the engine, 1024 rows per way in the tracker; units without a size parameter at full size), and the engine's reorder buffer also at full size in V4. It proves each routed netlist equal to its RTL, runs the synthesized reduced V4 `pac_top` and `pac_ct_top` each through one top-level test from unknown register values, and fails if any of these misses.
 
 ## Measured results
 
@@ -71,8 +71,8 @@ Every figure below was measured by the target named beside it on the current sou
 | Passes per cycle, all tenants on one source, one key in six with four passes | at least 0.97 | 0.9960 | `make test`, `top_single_source_chains_v4_s67` |
 | Line and branch coverage of the RTL | at least 90% each | 99.5% and 99.8% (V4), 99.5% and 99.6% (V6), every point missed unreachable | `make coverage` |
 | Full-size V4 synthesis at the slow corner, 450 MHz, slack by synthesis's layout estimate after its own sizing and buffering | no negative slack | 204,901 cells, met, worst path +17.1 ps (the bucket match's completion register to the key budget's conversion order) | `make synth` |
-| Layout at reduced sizes, WC and BC corners, 450 MHz, unit port minimum delays that compose (25 ps in, 25 ps out) | routed, no DRC, no negative slack, equal to RTL | met by all 22 unit layouts (11 units, V4 and V6), worst setup +80.7 ps (V4 key buffer at WC), worst hold +10.5 ps (V6 spill table at BC) | `make pnr` |
-| Layout of the full-size reorder buffer (2,048 slots per source, 64 register files), WC and BC corners, 450 MHz | routed, no DRC, no negative slack, equal to RTL | missed: detailed routing ended with 3,697 violations and unrouted nets (fewest 1,366), so no sign-off or equivalence, setup +386 ps at WC after global routing | `make pnr`, block `v4/pac_result_rob_full` |
+| Layout at reduced sizes, WC and BC corners, 450 MHz, unit port minimum delays that compose (25 ps in, 25 ps out) | routed, no DRC, no negative slack, equal to RTL | met by all 22 unit layouts (11 units, V4 and V6), worst setup +67.8 ps (V6 key buffer at WC), worst hold +6.5 ps (V6 spill table at BC) | `make pnr` |
+| Layout of the full-size reorder buffer (2,048 slots per source, 64 register files), WC and BC corners, 450 MHz | routed, no DRC, no negative slack, equal to RTL | met, setup +422.9 ps (WC), hold +9.3 ps (BC), 0 DRC, proved equal | `make pnr`, block `v4/pac_result_rob_full` |
 | Synthesized reduced V4 netlist from unknown register values | passes one top-level test, every control output known after reset | `single_tenant` passes, 8,920 cycles checked | `make pnr` |
 
 The unit figures of the layout are in `doc/design.rst`, and the open items in `doc/known_issues.rst`.
@@ -111,3 +111,7 @@ The interface is specified in `doc/conntrack/interface.rst` and the design in `d
 | Aging: no `HIT` past the timeout plus one tick, no removal within the timeout, every expired connection removed within one scan pass | as stated | met, longest wait for removal 16,325 cycles against a pass of 16,384 | `make test`, `ct_aging_v4_s131`, `_v6_s132` |
 | Planted faults, deliberate test bugs | every one killed or waived | 30 of 30 killed | `make mutants` |
 | Full-size V4 synthesis at the slow corner, 450 MHz, slack by synthesis's layout estimate | no negative slack | 210,779 cells with 112 RAM macros, met with 11 ps to spare, worst path in the track unit (the op ahead to the victim's expiry term) | `make synth` |
+| Layout of the eight units, the five with `ROWS_PER_WAY` at 1024 rows per way and the other three at full size, V4 and V6, WC and BC corners, 450 MHz | routed, no DRC, no negative slack, equal to RTL | met by all 16 unit layouts, worst setup +31.7 ps (V4 track unit at WC), worst hold +16.7 ps (V4 register block at BC) | `make pnr` |
+| Synthesized reduced V4 tracker netlist from unknown register values | passes one top-level test, every control output known after reset | `smoke` passes, 1,200 cycles checked | `make pnr` |
+
+The unit figures of the tracker's layout are in `doc/conntrack/design.rst` (section Layout).
